@@ -1,0 +1,104 @@
+Batanes-LDPC microarchitecture
+==============================
+
+The decoder path is a chain of units joined by valid/ready handshakes and by
+fixed-latency buses. Shared types are in ``btn_pkg``. Every RAM sits behind
+``btn_ram_1r1w`` or ``btn_ram_1p``, which read with one cycle of latency.
+
+::
+
+  LLR AXIS --> btn_ing --words--> btn_lbuf --heads--> btn_disp ==load bus==> btn_core[0..N-1]
+                 |  ref +1                               |  rows  |  ROB entry         |  unload bus
+                 v                                       v        v                    v
+              btn_ctab <-------- rows ------------------ +     btn_rob <----------------+
+                 ^  ref -1                                        |
+                 +------------------------------------------------+--> egress AXIS
+  APB --> btn_csr <--> btn_ctab
+
+Units
+-----
+
+==========  ==================================================================
+Unit        Job
+==========  ==================================================================
+btn_top     Wires the units for either build
+btn_csr     APB4 slave, control and status registers, MCS shadow maps,
+            interrupt
+btn_ctab    Code-table banks, code settings, write checks, bank references,
+            active maps and commit landing
+btn_ing     One per LLR port: header lookup, length checks, saturation,
+            insertion, realignment into 8Z-LLR words
+btn_lbuf    16 frame slots in two 1R1W banks by word parity, slot allocation,
+            per-stream arrival FIFOs and occupancy
+btn_disp    Picks the next frame, a core slot and a ROB entry, and streams the
+            frame and its rows over the load bus
+btn_core    Layered offset min-sum with four interleaved frame slots
+btn_cnu     Z check nodes of up to 32 inputs, two pipeline stages
+btn_rob     Completion arbiter, result storage, in-order delivery per stream,
+            bank reference release, egress packing
+==========  ==================================================================
+
+Internal buses
+--------------
+
+Ingress to lbuf
+~~~~~~~~~~~~~~~
+
+The lbuf offers each ingress port a free slot (``o_alloc_valid``,
+``o_alloc_slot``). The ingress takes it with ``i_alloc_take`` in the cycle of
+header acceptance. Port 0 is offered the lowest free slot and port 1 the
+highest, so both can take one in the same cycle. Words are written with a
+valid/ready handshake, one word a cycle. ``i_wr_last`` marks word 4 and
+carries the frame descriptor, and the frame enters the arrival FIFO of its
+stream in that cycle. In RX2 the two ports share the write port through a
+round-robin arbiter.
+
+Lbuf to dispatch
+~~~~~~~~~~~~~~~~
+
+``o_head_valid[s]``, ``o_head_slot[s]`` and ``o_head_desc[s]`` show the oldest
+complete frame of stream s, and ``i_head_pop[s]`` removes it. A read of
+``i_rd_slot`` and ``i_rd_pair`` returns words 2p (low 8Z LLRs) and 2p + 1
+(high 8Z LLRs) in the next cycle, and the data holds until the next read.
+For p = 2 the high half is undefined. ``i_free`` returns a slot to the pool
+and may be asserted in the cycle of the slot's last read.
+
+Dispatch to code table
+~~~~~~~~~~~~~~~~~~~~~~
+
+A row read of bank b, code n and group g returns rows 4g to 4g + 3 on
+``o_row_rd_rows`` in the next cycle, each as a block mask and 40 shifts. The
+data holds until the next read. Rows at or above the code's row count are
+undefined. The code settings (``o_code_cfg``) are flops and are read
+directly.
+
+Load bus
+~~~~~~~~
+
+A frame for slot s of core c arrives as beats 0, 1 and 2 in three consecutive
+cycles with ``o_load_valid[c]`` high. Beat b carries columns 16b to 16b + 15,
+the LLR of bit i of column c at LLR index (c - 16b)Z + i, and rows 4b to
+4b + 3. Beat 2 uses only the low 8Z LLRs and rows 8 and 9. The frame settings
+(``core_frame_t``) hold on all three beats. A core's ``o_slot_free[s]`` falls
+in the cycle after beat 0 for s and rises in the cycle after the slot's last
+unload beat, so the dispatcher keeps its own record of slots it has just
+loaded.
+
+Unload bus
+~~~~~~~~~~
+
+A core raises ``o_done`` while a finished slot waits. The ROB pulses
+``i_unload_start`` for one cycle, and the core picks a finished slot and drives
+three beats in consecutive cycles, beat b carrying the hard decisions of
+columns 16b to 16b + 15 in the layout of the load bus. The status
+(``core_status_t``) is valid on beat 2. There is no backpressure. The ROB
+starts the same core again only after its last beat.
+
+Bank references and commits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ingress pulses ``o_ref_inc`` with the bank at each good header
+acceptance. The ROB pulses ``o_ref_dec`` when a frame's result is written. The
+ingress reports ``o_in_frame`` (a frame in progress or a first beat offered)
+and ``o_frame_end`` (a TLAST accepted or an abort), which the code table uses
+to land commits.

@@ -1,0 +1,450 @@
+Batanes-LDPC interface specification
+====================================
+
+Batanes-LDPC decodes quasi-cyclic LDPC frames of 40 block columns with lifting
+Z (64 in the product, 16 for layout, 4 for proofs). A frame carries 40Z code
+bits. Frames enter as 5-bit LLRs on AXI4-Stream, are buffered, dispatched to
+layered min-sum cores and leave in order per stream as information bits with a
+status word. Firmware programs the code table and the MCS maps over APB4.
+
+This note fixes what is visible at the ports and registers. Every width below
+scales with Z unless it is given as a number.
+
+Codes
+-----
+
+A code has M rows (4 to 10) and 40 block columns. Column c covers code bits
+cZ to cZ + Z - 1. The first 40 - M columns carry the K = (40 - M)Z information
+bits, and the last M columns are the parity part.
+
+- Block (r, c) is either absent or a circulant with shift h in 0 to Z - 1.
+  Check i of row r (0 to Z - 1) connects to bit (i + h) mod Z of column c.
+- The parity part is a staircase. Parity column j (column 40 - M + j) may have
+  blocks only in rows j and j + 1, and the last parity column only in row
+  M - 1.
+- A row has at most 32 blocks.
+- The layer order is a list of M row numbers. The decoder processes the rows in
+  this order in every iteration.
+- Each code has a min-sum offset of 0 to 3, used by every frame decoded with it.
+
+Rate matching
+~~~~~~~~~~~~~
+
+Each MCS entry sets a shortening S and a puncturing flag.
+
+- Shortening removes the last S information bits (positions K - S to K - 1).
+  S is a multiple of 8 from 0 to 16Z (1,024 at Z = 64).
+- Puncturing removes the first two information columns (positions 0 to
+  2Z - 1). We write P = 2Z when the flag is set and P = 0 otherwise.
+- The transmitted frame is positions P to K - S - 1 followed by positions K to
+  40Z - 1, in that order, N = 40Z - S - P LLRs in all.
+- The egress carries information bits 0 to K - S - 1, including the punctured
+  ones.
+
+Decoding
+--------
+
+The decoder is defined bit-exactly by the rules below. The reference model
+implements them and the RTL must match it on every frame.
+
+Number formats
+~~~~~~~~~~~~~~
+
+- Channel LLRs are 5-bit two's complement, positive meaning bit 0. The ingress
+  replaces -16 by -15, so every LLR is in -15 to +15.
+- The ingress inserts +15 at shortened positions and 0 at punctured positions.
+- APP values are 8-bit and saturate symmetrically to -127 to +127.
+- A check message R is sign and 5-bit magnitude (-31 to +31).
+- The hard decision of a value is 1 when it is negative and 0 otherwise.
+
+Layer update
+~~~~~~~~~~~~
+
+At the start of a frame every APP value equals the frame's LLR at that
+position and every stored check message is 0. One iteration processes the
+layers in the code's layer order. For the layer of row r with blocks at columns
+c_0 < c_1 < ... < c_(w-1) and shifts h_k, each check i computes, with
+b_k = (i + h_k) mod Z and A_k the APP of bit b_k of column c_k:
+
+1. Q_k = sat127(A_k - R_old_k), where R_old_k is the message this check sent
+   to block k in the previous iteration (0 in the first iteration).
+2. m_k = min(|Q_k|, 31) and s_k = 1 when Q_k < 0.
+3. min1 is the smallest m_k and idx the smallest k with m_k = min1. min2 is
+   the smallest m_k over k != idx, or 31 when w = 1.
+4. With the code's offset o, M1 = max(min1 - o, 0) and M2 = max(min2 - o, 0).
+   The product sign is S = s_0 xor ... xor s_(w-1).
+5. R_new_k has magnitude M2 for k = idx and M1 otherwise, and is negative
+   exactly when S xor s_k = 1 (a zero magnitude with a negative sign is 0).
+6. A_k becomes sat127(Q_k + R_new_k), and R_new_k is kept as R_old_k for the
+   next iteration.
+
+All checks of a layer read their APP values before any of the layer's
+updates, which is always consistent because a column appears at most once in a
+row.
+
+Syndrome, early termination and the cap
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- A layer passes when, for every check, the xor of the hard decisions of its
+  A_k (the values read in step 1, before the update) is 0 and no such A_k is
+  exactly 0.
+- A flip is a bit whose hard decision after step 6 differs from the hard
+  decision of A_k before it.
+- An iteration is clean when every layer passed and no bit flipped during it.
+- Early termination is a per-frame flag (CTRL.ET_EN at the frame's header
+  acceptance). With it set, the frame stops after its first clean iteration.
+- After every iteration n (counting from 1) the frame stops when n reaches
+  cap = min(max_iter, max(2, limit)), where max_iter comes from the MCS entry
+  (1 to 8) and limit is the current iteration limit of the frame's stream
+  (8 until an iteration governor is built).
+- The status reports the iterations run, parity satisfied (exactly when the
+  last iteration run was clean) and the governor-cut flag (set when the frame
+  stopped after fewer than max_iter iterations and its last iteration was not
+  clean).
+- The decoded bits are the hard decisions of the final APP values.
+- The flipped-bit count is the number of positions P to K - S - 1 whose
+  decoded bit differs from the hard decision of the channel LLR at that
+  position.
+
+An all-zero frame never passes a layer, so it runs to its cap with parity
+satisfied clear.
+
+Builds and ports
+----------------
+
+Two builds are shipped, each as its own top module with only its own ports.
+Both instantiate ``btn_top`` with the build fixed.
+
+================  ==========================================================
+Top module        Build
+================  ==========================================================
+``btn_trx``       TRX: one receive stream (stream 0) on one 8Z-lane LLR port,
+                  and the transmit stream (stream 1) on the encoder ports
+``btn_rx2``       RX2: two receive streams on two 4Z-lane LLR ports
+                  (port p carries stream p)
+================  ==========================================================
+
+Parameters of both tops:
+
+=============  =======  =====================================================
+Parameter      Default  Meaning
+=============  =======  =====================================================
+Z              64       Lifting size (64, 16 or 4)
+NUM_CORES      8        Decoder cores
+SLOTS          4        Frame slots per core (4, or 2 for proofs)
+NUM_CODES      8        Codes per bank (8, or 2 for proofs)
+ROB_DEPTH      72       Reorder buffer entries
+=============  =======  =====================================================
+
+Ports of ``btn_trx``:
+
+======================  =====  ========  ======================================
+Port                    Dir    Width     Function
+======================  =====  ========  ======================================
+i_clk                   in     1         Clock, 400 MHz
+i_rst_n                 in     1         Synchronous reset, active low
+i_llr_tvalid            in     1         LLR stream
+o_llr_tready            out    1
+i_llr_tdata             in     40Z       8Z LLRs of 5 bits
+i_llr_tkeep             in     5Z        One bit per byte of TDATA
+i_llr_tlast             in     1
+i_llr_tuser             in     5         {stream, MCS entry}, first beat
+o_out_tvalid            out    1         Egress stream
+i_out_tready            in     1
+o_out_tdata             out    16Z       Information bits
+o_out_tkeep             out    2Z
+o_out_tlast             out    1
+o_out_tuser             out    24        Frame status, every beat
+i_enc_tvalid            in     1         Encoder input (not built yet)
+o_enc_tready            out    1         Held low
+i_enc_tdata             in     16Z
+i_enc_tkeep             in     2Z
+i_enc_tlast             in     1
+i_enc_tuser             in     5
+o_cw_tvalid             out    1         Encoder output (not built yet),
+                                         held low
+i_cw_tready             in     1
+o_cw_tdata              out    8Z
+o_cw_tkeep              out    Z
+o_cw_tlast              out    1
+o_cw_tuser              out    5
+i_psel                  in     1         APB4 slave
+i_penable               in     1
+i_pwrite                in     1
+i_paddr                 in     16
+i_pwdata                in     32
+i_pstrb                 in     4
+i_pprot                 in     3         Ignored
+o_pready                out    1
+o_prdata                out    32
+o_pslverr               out    1
+o_irq                   out    1         Level interrupt, active high
+======================  =====  ========  ======================================
+
+``btn_rx2`` has the same clock, reset, egress, APB and interrupt ports, no
+encoder ports, and two LLR ports ``i_llr0_*`` and ``i_llr1_*`` with 4Z lanes
+(TDATA 20Z bits, TKEEP 5Z/2 bits, TUSER 5 bits).
+
+LLR ingress
+-----------
+
+LLR j of a beat sits in TDATA bits 5j + 4 to 5j. The LLRs of a frame fill the
+beats in transmitted order (see Rate matching), so a frame of N LLRs on a port
+of L lanes takes B = ceil(N / L) beats. TKEEP is all ones on every beat but the
+last, and the last beat keeps its first 5R / 8 bytes, where R = N - (B - 1)L.
+TUSER is read on the first beat only: bit 4 is the stream and bits 3 to 0 the
+MCS entry.
+
+Header lookup
+~~~~~~~~~~~~~
+
+The first beat of a frame is looked up in the stream's active MCS map. The
+header is bad when the TUSER stream differs from the port's stream, the entry
+is not valid, or the entry's code is not configured in the entry's bank. A
+frame with a bad header is accepted at full rate and discarded up to and
+including its TLAST. It takes no buffer slot and no bank reference, the
+stream's HDR_DROP counter increments and IRQ_STATUS.HDR_ERR of the port's
+stream is set. A bad header never produces an egress frame.
+
+A good header waits with TREADY low until a buffer slot is free. Its
+acceptance (the cycle the first beat is accepted) is the header acceptance.
+The frame takes a reference on its bank in that cycle, and CTRL.ET_EN is
+sampled into the frame.
+
+Length errors
+~~~~~~~~~~~~~
+
+The expected beat count and last TKEEP follow from the entry's S and P. A frame
+has a length error when TLAST comes before beat B, when beat B has no TLAST, or
+when any beat up to B has a TKEEP other than the expected one. A length error
+is not a drop:
+
+- An LLR is used only when it lies within the first N positions of the frame
+  and every byte it touches is kept. Any other position is taken as 0.
+- When TLAST comes early, the missing LLRs are 0.
+- When TLAST is late, the beats after beat B are accepted and discarded up to
+  TLAST.
+- The frame is decoded and delivered with the len_err flag set. The stream's
+  LEN_ERR counter increments and IRQ_STATUS.LEN_ERR is set.
+
+Every frame with a good header produces exactly one egress frame.
+
+Abort
+~~~~~
+
+Writing 1 to ING_ABORT bit s closes the frame in progress on stream s at once,
+as a length error (remaining LLRs 0). A frame being discarded for a bad header
+simply ends. The port is then between frames, so beats that the source still
+sends are taken as a new frame. With no frame in progress the write has no
+effect.
+
+Throughput
+~~~~~~~~~~
+
+Every frame is written to the buffer as five 8Z-LLR words at one word a cycle.
+With a buffer slot free and the egress ready, the TRX port accepts a beat every
+cycle, with no gap between frames. Each RX2 port accepts a beat every cycle.
+
+Egress
+------
+
+Each delivered frame carries the K - S information bits, information bit
+16Zb + i in TDATA bit i of beat b. TKEEP is all ones on every beat but the
+last, which keeps its first (K - S - 16Z(B' - 1)) / 8 bytes for B' beats.
+Bytes not kept are undefined. TLAST marks the last beat. TUSER carries the
+status below on every beat of the frame, unchanged. TVALID, TDATA, TKEEP,
+TLAST and TUSER hold until TREADY.
+
+=========  ============  =====================================================
+Bits       Field         Meaning
+=========  ============  =====================================================
+0          stream        Stream of the frame
+4:1        entry         MCS entry of the frame
+16:5       flips         Flipped-bit count
+20:17      iterations    Iterations run (1 to 8)
+21         parity_ok     The last iteration was clean
+22         gov_cut       Stopped by the iteration limit below max_iter
+23         len_err       Length error or abort at the ingress
+=========  ============  =====================================================
+
+Frames of a stream leave in the order of their header acceptance. In RX2 the
+egress alternates between the streams at frame boundaries when both have a
+frame ready. The order between streams is otherwise free.
+
+Latency is counted from the cycle the last LLR of a frame is accepted to the
+cycle its last egress beat is accepted. At rate 9/10, eight iterations and full
+load with the egress always ready it is at most 400 cycles.
+
+Register map
+------------
+
+APB4 with 32-bit data and 16-bit byte addresses. A write needs PSTRB = 0xF.
+The code-table registers (CT_WSEL, COMMIT, COMMIT_STS, CODE, MCS_ACTIVE and
+CT_DATA) may add wait states, and the others answer with none. PPROT is
+ignored. Reserved bits read 0
+and must be written 0.
+
+=========  ==============  ======  ==========================================
+Address    Register        Access  Function
+=========  ==============  ======  ==========================================
+0x0000     ID              RO      Build and size
+0x0004     CTRL            RW      Decoder control
+0x0008     CT_WSEL         RW      Code-table bank open for writing
+0x000C     COMMIT          RW      Commit request per stream
+0x0010     COMMIT_STS      RO      Commit and bank state
+0x0014     ING_ABORT       WO      Abort the frame in progress per stream
+0x0018     IRQ_STATUS      W1C     Interrupt causes
+0x001C     IRQ_ENABLE      RW      Interrupt enables
+0x0020     HDR_DROP0       RO      Frames dropped for a bad header, stream 0
+0x0024     HDR_DROP1       RO      Same, stream 1
+0x0028     LEN_ERR0        RO      Frames with a length error, stream 0
+0x002C     LEN_ERR1        RO      Same, stream 1
+0x0030     CORE_PARK       RW      Park request per core
+0x0034     CORE_STS        RO      Core state
+0x0038     LBUF_OCC        RO      LLR buffer occupancy
+0x003C     ROB_OCC         RO      Reorder buffer occupancy
+0x0200     CODE[n]         RW      Code n of the open bank, 16 bytes each
+0x0400     MCS_SHADOW      RW      Shadow maps, stream s entry e at
+                                   0x0400 + 64s + 4e
+0x0500     MCS_ACTIVE      RO      Active maps, same layout from 0x0500
+0x8000     CT_DATA         RW      Shifts of the open bank, code n row r
+                                   column c at 0x8000 + 4096n + 256r + 4c
+=========  ==============  ======  ==========================================
+
+Fields:
+
+==============  =======  ======  ============================================
+Register        Bits     Reset   Field
+==============  =======  ======  ============================================
+ID              7:0      0xB7    Identification
+ID              11:8     build   0 for TRX, 1 for RX2
+ID              19:12    Z       Lifting size
+ID              27:20    cores   NUM_CORES
+ID              31:28    slots   SLOTS
+CTRL            0        0       ET_EN, early termination for frames
+                                 accepted from now on
+CT_WSEL         1:0      2       0 or 1 opens that bank, 2 closes the open
+                                 bank, reads the open bank or 2
+COMMIT          1:0      0       Write 1 to request a commit of stream s,
+                                 reads the pending bits
+COMMIT_STS      1:0      0       Commit pending per stream
+COMMIT_STS      5:4      0       Bank open
+COMMIT_STS      9:8      0       Bank active
+COMMIT_STS      13:12    0       Bank referenced by a frame in flight
+ING_ABORT       1:0      0       Write 1 to abort stream s, reads 0
+IRQ_STATUS      0, 1     0       HDR_ERR of stream 0, 1
+IRQ_STATUS      2, 3     0       LEN_ERR of stream 0, 1
+IRQ_STATUS      4, 5     0       COMMIT landed for stream 0, 1
+IRQ_ENABLE      5:0      0       Enable per cause
+HDR_DROP0/1     31:0     0       Counts, wrap at 2^32
+LEN_ERR0/1      31:0     0       Counts, wrap at 2^32
+CORE_PARK       N-1:0    0       Bit c stops new dispatches to core c
+CORE_STS        7:0      0       Core parked (park bit set, no frame held)
+CORE_STS        23:16    0       Core busy (holds at least one frame)
+LBUF_OCC        4:0      0       Slots held by stream 0
+LBUF_OCC        12:8     0       Slots held by stream 1
+LBUF_OCC        20:16    0       Peak of all slots held since reset
+ROB_OCC         7:0      0       Entries in use
+ROB_OCC         23:16    0       Peak since reset
+CODE[n] +0      3:0      0       ROWS, row count M (4 to 10)
+CODE[n] +0      5:4      0       OFFSET, min-sum offset
+CODE[n] +0      31       0       VALID, read only
+CODE[n] +4      31:0     0       Layer order, layers 0 to 7 (4 bits each,
+                                 layer 0 in bits 3:0)
+CODE[n] +8      7:0      0       Layer order, layers 8 and 9
+MCS_*           0        0       VALID
+MCS_*           1        0       BANK
+MCS_*           4:2      0       CODE
+MCS_*           5        0       PUNCT
+MCS_*           9:6      0       MAX_ITER (1 to 8)
+MCS_*           20:10    0       SHORTEN, S in bits
+CT_DATA         6:0      --      Shift, or 0x7F for no block
+==============  =======  ======  ============================================
+
+The interrupt output is high while any bit of IRQ_STATUS and IRQ_ENABLE is
+set in both.
+
+Code table
+----------
+
+The code table has two banks of NUM_CODES codes. At most one bank is open for
+writing. A bank is active while a valid entry of an active map, or of a shadow
+map whose commit is pending, names it. A bank is referenced while a frame that
+took it at header acceptance has not yet been written to the reorder buffer.
+The data path reads only banks that are not open, and firmware writes only the
+open bank, so a code never changes under a frame.
+
+Firmware loads a code in this order: open the bank with CT_WSEL, write
+CODE[n] +0 (ROWS and OFFSET), optionally the layer order, then one CT_DATA
+write per block. Writing ROWS marks the code valid, clears every block of its
+rows and sets the layer order to 0, 1, ..., M - 1. Every block must then be
+written. A code is configured from its ROWS write until reset.
+
+CT_DATA reads return the shift of a block, or 0x7F where there is none.
+
+PSLVERR
+~~~~~~~
+
+A transfer with PSLVERR changes no state. PSLVERR is returned for:
+
+- an address that is not in the map, or not word aligned
+- a write with PSTRB other than 0xF, a write to a read-only register, a
+  nonzero reserved bit
+- CT_WSEL of 3, or of a bank that is active or referenced
+- a CODE or CT_DATA access with no bank open, or to code NUM_CODES or above
+- a CODE +0 write with ROWS outside 4 to 10
+- a layer-order write before ROWS, or with a layer below ROWS naming a row of
+  ROWS or above (nibbles of layers at or above ROWS are ignored)
+- a CT_DATA access to a row at or above ROWS, a column above 39, or a code
+  without ROWS
+- a CT_DATA write of a shift of Z or more other than 0x7F, of a 33rd block in
+  the row, or of a block in parity column j outside rows j and j + 1
+- an MCS_SHADOW write while the stream's commit is pending
+- an MCS_SHADOW write with SHORTEN not a multiple of 8 or above 16Z, MAX_ITER
+  0 or above 8, or CODE of NUM_CODES or above
+
+MCS maps and commits
+~~~~~~~~~~~~~~~~~~~~
+
+Each stream has an active map, which the ingress uses, and a shadow map, which
+firmware writes. Writing 1 to COMMIT bit s makes stream s pending. If the
+shadow map then names the open bank in a valid entry, the bank closes in the
+same cycle. A pending commit lands, copying the shadow map into the active map
+and setting IRQ_STATUS.COMMIT, in the first cycle after the COMMIT write in
+which either
+
+- the stream's port is between frames and its TVALID is low, or
+- the stream's port accepts a TLAST (of any frame, including a dropped one), or
+  an abort closes its frame.
+
+A first beat offered with TVALID counts as the start of its frame, so a frame
+waiting for a buffer slot keeps the map it was offered under. A frame whose
+first beat is accepted after the landing cycle uses the new map. The TRX
+transmit stream (stream 1) has no encoder yet and lands its commits in the
+cycle after the COMMIT write.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+- COMMIT and a first beat in the same cycle: the beat was offered, so the
+  frame uses the old map and the commit lands at its TLAST.
+- CT_WSEL and a header acceptance in the same cycle: they never involve the
+  same bank, because a header takes only an active bank and CT_WSEL fails on
+  one.
+- CT_WSEL and the last reference release of a bank in the same cycle: CT_WSEL
+  sees the count before the release and fails.
+- An MCS_SHADOW write with a commit pending fails. Firmware polls COMMIT_STS
+  or waits for IRQ_STATUS.COMMIT.
+- CORE_PARK set while a load to that core is under way: the load completes,
+  and no load starts after the write.
+
+Reset
+-----
+
+There is one clock and one synchronous active-low reset. Reset drops every
+frame in flight, closes the open bank, clears every pending commit, map, code
+valid flag, reference count, counter and interrupt cause, and returns every
+control state to idle. While reset is asserted o_llr_tready, o_enc_tready,
+o_out_tvalid, o_cw_tvalid and o_pready are low. In the first cycle after reset
+the block accepts an APB access and an LLR beat. Code-table RAM contents are
+undefined after reset and are never read before they are written.

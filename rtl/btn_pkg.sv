@@ -1,0 +1,187 @@
+// Shared constants, field layouts and register map of the LDPC codec.
+package btn_pkg;
+
+  // BUILDS
+  localparam int BUILD_TRX = 0;
+  localparam int BUILD_RX2 = 1;
+
+  // CODE GEOMETRY
+  localparam int NUM_COLS = 40;
+  localparam int MIN_ROWS = 4;
+  localparam int MAX_ROWS = 10;
+  localparam int MAX_ROW_BLOCKS = 32;
+  localparam int COLS_PER_WORD = 8;  // one lbuf word is 8Z LLRs
+  localparam int WORDS_PER_FRAME = 5;
+  localparam int COLS_PER_BEAT = 16;  // load and unload beats carry 16Z
+  localparam int LOAD_BEATS = 3;
+  localparam int UNLOAD_BEATS = 3;
+  localparam int ROWS_PER_BEAT = 4;
+  localparam int PUNCT_COLS = 2;
+  localparam int SHIFT_W = 6;
+  localparam logic [6:0] SHIFT_NONE = 7'h7F;
+  localparam int ROWS_W = 4;
+  localparam int LAYER_W = 4;
+
+  // STREAMS AND CODE TABLE
+  localparam int NUM_STREAMS = 2;
+  localparam int MCS_ENTRIES = 16;
+  localparam int ENTRY_W = 4;
+  localparam int NUM_BANKS = 2;
+  localparam int MAX_CODES = 8;
+  localparam int CODE_W = 3;
+  localparam int REF_W = 8;  // per-bank frames in flight
+
+  // NUMBER FORMATS
+  localparam int LLR_W = 5;
+  localparam int APP_W = 8;
+  localparam int MSG_MAG_W = 5;
+  localparam int MSG_W = MSG_MAG_W + 1;
+  localparam int LLR_MAX = 15;
+  localparam int APP_MAX = 127;
+  localparam int MAG_MAX = 31;
+  localparam int OFFSET_W = 2;
+  localparam int ITER_W = 4;
+  localparam int MAX_ITER = 8;
+  localparam int SHORTEN_W = 11;
+  localparam int FLIP_W = 12;
+  localparam int TAG_W = 7;  // ROB entry number
+  localparam int TUSER_IN_W = 1 + ENTRY_W;  // {stream, MCS entry}
+
+  // WIDTHS THAT SCALE WITH Z
+  function automatic int max_shorten(input int z);
+    return 16 * z;
+  endfunction
+
+  function automatic int info_bits(input int z, input int rows);
+    return (NUM_COLS - rows) * z;
+  endfunction
+
+  // CODE TABLE TYPES
+  typedef logic [NUM_COLS-1:0] col_mask_t;
+  typedef logic [NUM_COLS-1:0][SHIFT_W-1:0] row_shift_t;
+  typedef logic [MAX_ROWS-1:0][LAYER_W-1:0] layer_order_t;  // [layer] = row
+
+  typedef struct packed {
+    col_mask_t  mask;
+    row_shift_t shift;
+  } row_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [ROWS_W-1:0]   rows;
+    logic [OFFSET_W-1:0] offset;
+    layer_order_t        order;
+  } code_cfg_t;
+
+  // MCS ENTRY (register layout, see MCS_MAP)
+  typedef struct packed {
+    logic [SHORTEN_W-1:0] shorten;  // in bits, multiple of 8
+    logic [ITER_W-1:0]    max_iter;
+    logic                 punct;
+    logic [CODE_W-1:0]    code;
+    logic                 bank;
+    logic                 valid;
+  } mcs_entry_t;
+
+  typedef mcs_entry_t [MCS_ENTRIES-1:0] mcs_map_t;
+
+  // FRAME DESCRIPTOR: ingress to lbuf to dispatch
+  typedef struct packed {
+    logic                 stream;
+    logic [ENTRY_W-1:0]   entry;
+    logic                 bank;
+    logic [CODE_W-1:0]    code;
+    logic [SHORTEN_W-1:0] shorten;
+    logic                 punct;
+    logic [ITER_W-1:0]    max_iter;
+    logic                 early_term;
+    logic                 len_err;
+  } frame_desc_t;
+
+  // FRAME SETTINGS ON THE LOAD BUS
+  typedef struct packed {
+    logic [ROWS_W-1:0]    rows;
+    logic [OFFSET_W-1:0]  offset;
+    layer_order_t         order;
+    logic [ITER_W-1:0]    max_iter;
+    logic                 early_term;
+    logic                 punct;
+    logic [SHORTEN_W-1:0] shorten;
+    logic                 stream;
+    logic [TAG_W-1:0]     tag;
+  } core_frame_t;
+
+  // CORE STATUS ON THE UNLOAD BUS
+  typedef struct packed {
+    logic [ITER_W-1:0] iterations;
+    logic              parity_ok;
+    logic [FLIP_W-1:0] flips;
+    logic              gov_cut;
+    logic [TAG_W-1:0]  tag;
+  } core_status_t;
+
+  // EGRESS STATUS ON TUSER
+  typedef struct packed {
+    logic              len_err;
+    logic              gov_cut;
+    logic              parity_ok;
+    logic [ITER_W-1:0] iterations;
+    logic [FLIP_W-1:0] flips;
+    logic [ENTRY_W-1:0] entry;
+    logic              stream;
+  } egress_status_t;
+
+  localparam int TUSER_OUT_W = $bits(egress_status_t);
+
+  // ROB ALLOCATION AT DISPATCH
+  typedef struct packed {
+    logic                 stream;
+    logic [ENTRY_W-1:0]   entry;
+    logic                 bank;
+    logic                 len_err;
+    logic [FLIP_W-1:0]    out_bits;  // K - S information bits delivered
+  } rob_alloc_t;
+
+  // REGISTER MAP (byte addresses)
+  localparam int APB_ADDR_W = 16;
+  localparam logic [15:0] REG_ID = 16'h0000;
+  localparam logic [15:0] REG_CTRL = 16'h0004;
+  localparam logic [15:0] REG_CT_WSEL = 16'h0008;
+  localparam logic [15:0] REG_COMMIT = 16'h000C;
+  localparam logic [15:0] REG_COMMIT_STS = 16'h0010;
+  localparam logic [15:0] REG_ING_ABORT = 16'h0014;
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h0018;
+  localparam logic [15:0] REG_IRQ_ENABLE = 16'h001C;
+  localparam logic [15:0] REG_HDR_DROP0 = 16'h0020;
+  localparam logic [15:0] REG_HDR_DROP1 = 16'h0024;
+  localparam logic [15:0] REG_LEN_ERR0 = 16'h0028;
+  localparam logic [15:0] REG_LEN_ERR1 = 16'h002C;
+  localparam logic [15:0] REG_CORE_PARK = 16'h0030;
+  localparam logic [15:0] REG_CORE_STS = 16'h0034;
+  localparam logic [15:0] REG_LBUF_OCC = 16'h0038;
+  localparam logic [15:0] REG_ROB_PEAK = 16'h003C;
+  localparam logic [15:0] REG_CODE_BASE = 16'h0200;  // + code * 16
+  localparam logic [15:0] REG_CODE_CFG = 16'h0000;  // offsets in a code's block
+  localparam logic [15:0] REG_CODE_ORDER_LO = 16'h0004;
+  localparam logic [15:0] REG_CODE_ORDER_HI = 16'h0008;
+  localparam logic [15:0] REG_MCS_SHADOW_BASE = 16'h0400;  // + stream * 64 + entry * 4
+  localparam logic [15:0] REG_MCS_ACTIVE_BASE = 16'h0500;  // + stream * 64 + entry * 4
+  localparam logic [15:0] REG_CT_DATA_BASE = 16'h8000;  // + code * 4096 + row * 256 + col * 4
+
+  // CT_WSEL values
+  localparam logic [1:0] WSEL_BANK0 = 2'd0;
+  localparam logic [1:0] WSEL_BANK1 = 2'd1;
+  localparam logic [1:0] WSEL_NONE = 2'd2;
+
+  // IRQ cause bits
+  localparam int IRQ_HDR_ERR0 = 0;
+  localparam int IRQ_HDR_ERR1 = 1;
+  localparam int IRQ_LEN_ERR0 = 2;
+  localparam int IRQ_LEN_ERR1 = 3;
+  localparam int IRQ_COMMIT0 = 4;
+  localparam int IRQ_COMMIT1 = 5;
+  localparam int IRQ_W = 6;
+
+  localparam logic [7:0] ID_MAGIC = 8'hB7;
+
+endpackage
