@@ -1,0 +1,260 @@
+// LLR ingress: header lookup, length checks, insertion and realignment into lbuf words.
+module btn_ing
+  import btn_pkg::*;
+#(
+    parameter int Z = 64,
+    parameter int LANES = 8 * Z,
+    parameter int PORT_STREAM = 0,
+    parameter int LBUF_SLOTS = 16,
+    localparam int LBUF_SLOT_W = $clog2(LBUF_SLOTS),
+    localparam int KEEP_W = LANES * LLR_W / 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // LLR STREAM
+    input  logic                   i_llr_tvalid,
+    output logic                   o_llr_tready,
+    input  logic [LANES*LLR_W-1:0] i_llr_tdata,
+    input  logic [     KEEP_W-1:0] i_llr_tkeep,
+    input  logic                   i_llr_tlast,
+    input  logic [ TUSER_IN_W-1:0] i_llr_tuser,
+
+    // HEADER LOOKUP
+    input mcs_map_t                                 i_map,
+    input code_cfg_t [NUM_BANKS-1:0][MAX_CODES-1:0] i_code_cfg,
+    input logic                                     i_early_term,
+    input logic                                     i_abort,
+
+    // FRAME BOUNDARY AND BANK REFERENCE
+    output logic o_in_frame,
+    output logic o_frame_end,
+    output logic o_ref_inc,
+    output logic o_ref_bank,
+
+    // ERROR EVENTS
+    output logic o_hdr_err,
+    output logic o_len_err,
+
+    // LBUF SLOT ALLOCATION
+    input  logic                   i_alloc_valid,
+    input  logic [LBUF_SLOT_W-1:0] i_alloc_slot,
+    output logic                   o_alloc_take,
+
+    // LBUF WORD WRITE
+    output logic                                    o_wr_valid,
+    input  logic                                    i_wr_ready,
+    output logic        [          LBUF_SLOT_W-1:0] o_wr_slot,
+    output logic        [                      2:0] o_wr_word,
+    output logic        [COLS_PER_WORD*Z*LLR_W-1:0] o_wr_data,
+    output logic                                    o_wr_last,
+    output frame_desc_t                             o_wr_desc
+);
+
+  localparam int FRAME_LLRS = NUM_COLS * Z;
+  localparam int POS_W = $clog2(FRAME_LLRS + 1);
+  localparam int LANE_SHIFT = $clog2(LANES);
+  localparam int BEAT_W = $clog2(WORDS_PER_FRAME * COLS_PER_WORD * Z / LANES + 1);
+  localparam int GROUP_BYTES = 8 * LLR_W / 8;  // TKEEP moves in groups of 8 LLRs
+  localparam int BEAT_GROUPS = LANES / 8;
+  localparam int GROUP_CNT_W = $clog2(BEAT_GROUPS + 1);
+
+  localparam logic [1:0] PORT_IDLE = 2'd0;
+  localparam logic [1:0] PORT_GOOD = 2'd1;  // good frame, beats go to the word builder
+  localparam logic [1:0] PORT_OVER = 2'd2;  // good frame past its last beat, no TLAST yet
+  localparam logic [1:0] PORT_DROP = 2'd3;  // bad header, discarding to TLAST
+
+  // HEADER LOOKUP
+  mcs_entry_t              hdr_entry;
+  logic                    hdr_code_valid;
+  logic       [ROWS_W-1:0] hdr_rows;
+  logic                    hdr_ok;
+
+  assign hdr_entry = i_map[i_llr_tuser[ENTRY_W-1:0]];
+  assign hdr_code_valid = i_code_cfg[hdr_entry.bank][hdr_entry.code].valid;
+  assign hdr_rows = i_code_cfg[hdr_entry.bank][hdr_entry.code].rows;
+  assign hdr_ok = (i_llr_tuser[ENTRY_W] == 1'(PORT_STREAM)) && hdr_entry.valid && hdr_code_valid;
+
+  // Frame geometry
+  logic [      POS_W-1:0] hdr_punct_llrs;
+  logic [      POS_W-1:0] hdr_last_pos;
+  logic [     BEAT_W-1:0] hdr_last_beat;
+  logic [GROUP_CNT_W-1:0] hdr_last_groups;
+
+  assign hdr_punct_llrs  = hdr_entry.punct ? POS_W'(PUNCT_COLS * Z) : '0;
+  assign hdr_last_pos    = POS_W'(FRAME_LLRS - 1) - POS_W'(hdr_entry.shorten) - hdr_punct_llrs;
+  assign hdr_last_beat   = BEAT_W'(hdr_last_pos >> LANE_SHIFT);
+  assign hdr_last_groups = GROUP_CNT_W'(hdr_last_pos[LANE_SHIFT-1:3]) + 1'b1;
+
+  frame_desc_t hdr_desc;
+
+  always_comb begin
+    hdr_desc            = '0;
+    hdr_desc.stream     = 1'(PORT_STREAM);
+    hdr_desc.entry      = i_llr_tuser[ENTRY_W-1:0];
+    hdr_desc.bank       = hdr_entry.bank;
+    hdr_desc.code       = hdr_entry.code;
+    hdr_desc.shorten    = hdr_entry.shorten;
+    hdr_desc.punct      = hdr_entry.punct;
+    hdr_desc.max_iter   = hdr_entry.max_iter;
+    hdr_desc.early_term = i_early_term;
+  end
+
+  // PORT STATE
+  logic [            1:0] state_r;
+  logic [     BEAT_W-1:0] beat_r;
+  logic [     BEAT_W-1:0] last_beat_r;
+  logic [GROUP_CNT_W-1:0] last_groups_r;
+  logic                   closing;
+  logic                   beat_ready;
+  logic                   tready;
+  logic                   accept;
+  logic                   hdr_accept;
+  logic                   good_start;
+
+  assign closing = i_abort && (state_r != PORT_IDLE);
+
+  // A bad header is taken at once, a good one waits for a slot.
+  always_comb begin
+    if (!i_rst_n || closing) begin
+      tready = 1'b0;
+    end else begin
+      case (state_r)
+        PORT_IDLE: tready = !hdr_ok || (i_alloc_valid && beat_ready);
+        PORT_GOOD: tready = beat_ready;
+        default:   tready = 1'b1;
+      endcase
+    end
+  end
+
+  assign o_llr_tready = tready;
+  assign accept       = i_llr_tvalid && tready;
+  assign hdr_accept   = accept && (state_r == PORT_IDLE);
+  assign good_start   = hdr_accept && hdr_ok;
+
+  // Length checks
+  logic              at_last_beat;
+  logic [KEEP_W-1:0] keep_expected;
+  logic              beat_valid;
+  logic              beat_end;
+  logic              beat_err;
+
+  assign at_last_beat = (state_r == PORT_GOOD) && (beat_r == last_beat_r);
+
+  always_comb begin
+    for (int byte_index = 0; byte_index < KEEP_W; byte_index++) begin
+      keep_expected[byte_index] = !at_last_beat ||
+          (GROUP_CNT_W'(byte_index / GROUP_BYTES) < last_groups_r);
+    end
+  end
+
+  assign beat_valid = accept && (good_start || (state_r == PORT_GOOD));
+  assign beat_end   = i_llr_tlast || at_last_beat;
+  assign beat_err   = (i_llr_tkeep != keep_expected) || (i_llr_tlast != at_last_beat);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= PORT_IDLE;
+      beat_r  <= '0;
+    end else if (closing) begin
+      state_r <= PORT_IDLE;
+    end else if (accept) begin
+      case (state_r)
+        PORT_IDLE: begin
+          beat_r <= BEAT_W'(1);
+          if (!i_llr_tlast) begin
+            state_r <= hdr_ok ? PORT_GOOD : PORT_DROP;
+          end
+        end
+        PORT_GOOD: begin
+          beat_r <= beat_r + 1'b1;
+          if (i_llr_tlast) begin
+            state_r <= PORT_IDLE;
+          end else if (at_last_beat) begin
+            state_r <= PORT_OVER;
+          end
+        end
+        default: begin
+          if (i_llr_tlast) begin
+            state_r <= PORT_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (good_start) begin
+      last_beat_r   <= hdr_last_beat;
+      last_groups_r <= hdr_last_groups;
+    end
+  end
+
+  // FRAME EVENTS
+  assign o_in_frame   = (state_r != PORT_IDLE) || i_llr_tvalid;
+  assign o_frame_end  = (accept && i_llr_tlast) || closing;
+  assign o_alloc_take = good_start;
+  assign o_ref_inc    = good_start;
+  assign o_ref_bank   = hdr_entry.bank;
+  assign o_hdr_err    = hdr_accept && !hdr_ok;
+  assign o_len_err    = o_wr_valid && i_wr_ready && o_wr_last && o_wr_desc.len_err;
+
+  // WORD BUILDER
+  btn_ing_align #(
+      .Z         (Z),
+      .LANES     (LANES),
+      .LBUF_SLOTS(LBUF_SLOTS)
+  ) u_align (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_beat_valid(beat_valid),
+      .o_beat_ready(beat_ready),
+      .i_beat_data (i_llr_tdata),
+      .i_beat_keep (i_llr_tkeep),
+      .i_beat_first(good_start),
+      .i_beat_end  (beat_end),
+      .i_beat_err  (beat_err),
+      .i_close     (closing && (state_r == PORT_GOOD)),
+      .i_frame_slot(i_alloc_slot),
+      .i_frame_desc(hdr_desc),
+      .i_frame_rows(hdr_rows),
+      .o_wr_valid  (o_wr_valid),
+      .i_wr_ready  (i_wr_ready),
+      .o_wr_slot   (o_wr_slot),
+      .o_wr_word   (o_wr_word),
+      .o_wr_data   (o_wr_data),
+      .o_wr_last   (o_wr_last),
+      .o_wr_desc   (o_wr_desc)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [2:0] frames_open_r;  // good headers whose last word is not yet written
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frames_open_r <= '0;
+    end else begin
+      frames_open_r <= frames_open_r + 3'(good_start) - 3'(o_wr_valid && i_wr_ready && o_wr_last);
+    end
+  end
+
+  a_tready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_llr_tready);
+  a_take_needs_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_take |-> i_alloc_valid);
+  a_ref_with_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ref_inc == o_alloc_take);
+  a_hdr_err_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_hdr_err && o_alloc_take));
+  a_no_beat_on_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) closing |-> !accept);
+  a_last_beat_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) good_start |-> hdr_last_beat >= BEAT_W'(2));
+  a_frames_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frames_open_r <= 3'd3);
+  a_write_of_open_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_valid |-> frames_open_r != '0);
+`endif
+
+endmodule
