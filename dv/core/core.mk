@@ -1,0 +1,74 @@
+CORE_DV := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+CORE_ROOT := $(abspath $(CORE_DV)/../..)
+
+CORE_BUILD ?= $(CORE_ROOT)/build/coretb
+CORE_ZS ?= 16 64
+CORE_SLOTS ?= 4 2
+CORE_SETS ?= rates match limit corner special reset random
+CORE_SEED ?= 1
+VERILATOR ?= verilator
+PYTHON ?= python3
+
+CORE_RTL_F := $(CORE_ROOT)/rtl/btn_core.f
+CORE_DEPS := $(CORE_RTL_F) $(wildcard $(CORE_ROOT)/rtl/*.sv) $(CORE_DV)/btn_core_tb.sv
+CORE_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-initial unique --x-assign unique -j 0 --top-module btn_core_tb
+CORE_RUN_FLAGS := +seed=$(CORE_SEED) +verilator+rand+reset+2 +verilator+seed+$(CORE_SEED)
+
+CORE_CONFIGS := $(foreach z,$(CORE_ZS),$(foreach s,$(CORE_SLOTS),z$(z)_s$(s)))
+CORE_LOGS := $(foreach c,$(CORE_CONFIGS),$(foreach t,$(CORE_SETS),$(CORE_BUILD)/$(c)/$(t).log))
+
+# VECTORS
+define CORE_VECTORS
+$(CORE_BUILD)/vec/seed$(CORE_SEED)/z$(1)/stamp: $(CORE_DV)/gen_vectors.py $(wildcard $(CORE_ROOT)/dv/model/btn_model/*.py)
+	$(PYTHON) $(CORE_DV)/gen_vectors.py --z $(1) --seed $(CORE_SEED) --out $(CORE_BUILD)/vec/seed$(CORE_SEED)/z$(1)
+	touch $$@
+endef
+$(foreach z,$(CORE_ZS),$(eval $(call CORE_VECTORS,$(z))))
+
+# BUILDS
+# A failed build leaves no Vcore, so its runs still leave logs that count as failed.
+define CORE_MODEL
+$(CORE_BUILD)/z$(1)_s$(2)/build.stamp: $(CORE_DEPS)
+	@mkdir -p $$(@D)
+	@rm -f $$(@D)/Vcore
+	@echo "verilator Z=$(1) SLOTS=$(2)"
+	@-$(VERILATOR) $(CORE_VFLAGS) -GZ=$(1) -GSLOTS=$(2) -Mdir $$(@D) -o Vcore \
+		-F $(CORE_RTL_F) $(CORE_DV)/btn_core_tb.sv > $$(@D)/build.log 2>&1 \
+		|| tail -n 40 $$(@D)/build.log
+	@touch $$@
+endef
+$(foreach z,$(CORE_ZS),$(foreach s,$(CORE_SLOTS),$(eval $(call CORE_MODEL,$(z),$(s)))))
+
+# RUNS
+define CORE_RUN
+$(CORE_BUILD)/z$(1)_s$(2)/$(3).log: $(CORE_BUILD)/z$(1)_s$(2)/build.stamp $(CORE_BUILD)/vec/seed$(CORE_SEED)/z$(1)/stamp
+	@if [ -x $$(@D)/Vcore ]; then \
+		$$(@D)/Vcore +vectors=$(CORE_BUILD)/vec/seed$(CORE_SEED)/z$(1)/$(3).vec $(CORE_RUN_FLAGS) > $$@ 2>&1; \
+		echo "exit $$$$?" >> $$@; \
+	else \
+		echo "no simulation model, see $$(@D)/build.log" > $$@; \
+	fi
+endef
+$(foreach z,$(CORE_ZS),$(foreach s,$(CORE_SLOTS),$(foreach t,$(CORE_SETS),\
+	$(eval $(call CORE_RUN,$(z),$(s),$(t))))))
+
+.PHONY: core-vectors core-build core-test $(CORE_LOGS)
+
+core-vectors: $(foreach z,$(CORE_ZS),$(CORE_BUILD)/vec/seed$(CORE_SEED)/z$(z)/stamp)
+
+core-build: $(foreach c,$(CORE_CONFIGS),$(CORE_BUILD)/$(c)/build.stamp)
+	@for c in $(CORE_CONFIGS); do test -x $(CORE_BUILD)/$$c/Vcore || { echo "no model for $$c"; exit 1; }; done
+
+core-test: $(CORE_LOGS)
+	@pass=0; fail=0; \
+	for log in $(CORE_LOGS); do \
+		grep -h '^core \|^  ' $$log; \
+		if grep -q '^RESULT PASS' $$log && grep -q '^exit 0$$' $$log; then \
+			pass=$$((pass + 1)); \
+		else \
+			fail=$$((fail + 1)); echo "FAILED $$log"; \
+		fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	test $$fail -eq 0
