@@ -23,6 +23,9 @@ bits, and the last M columns are the parity part.
   blocks only in rows j and j + 1, and the last parity column only in row
   M - 1.
 - A row has at most 32 blocks.
+- The encoder needs both staircase blocks of every parity column. The code
+  table checks only that no block lies off the staircase, so firmware must
+  write them.
 - The layer order is a list of M row numbers. The decoder processes the rows in
   this order in every iteration.
 - Each code has a min-sum offset of 0 to 3, used by every frame decoded with it.
@@ -236,14 +239,19 @@ Writing 1 to ING_ABORT bit s closes the frame in progress on stream s at once,
 as a length error (remaining LLRs 0). A frame being discarded for a bad header
 simply ends. The port is then between frames, so beats that the source still
 sends are taken as a new frame. With no frame in progress the write has no
-effect.
+effect. In the cycle of the ING_ABORT write the port holds TREADY low, so a
+beat offered in that cycle belongs to the next frame.
 
 Throughput
 ~~~~~~~~~~
 
 Every frame is written to the buffer as five 8Z-LLR words at one word a cycle.
 With a buffer slot free and the egress ready, the TRX port accepts a beat every
-cycle, with no gap between frames. Each RX2 port accepts a beat every cycle.
+cycle, with no gap between frames, for frames of five or more beats. A shorter
+frame holds TREADY low for the difference, because it is still written as five
+words. Each RX2 port accepts a beat every cycle for full-length frames. The two
+RX2 ports share one buffer write port, so shortened frames on both ports at
+once can hold TREADY low.
 
 Egress
 ------
@@ -437,6 +445,10 @@ Where requests meet
   or waits for IRQ_STATUS.COMMIT.
 - CORE_PARK set while a load to that core is under way: the load completes,
   and no load starts after the write.
+- An IRQ_STATUS cause that arrives in the cycle of its W1C write stays set.
+- A register write takes effect at the end of the cycle in which PREADY is
+  high. A read returns the value of the cycle before that one. PRDATA is 0
+  when PSLVERR is set.
 
 Reset
 -----
