@@ -1,0 +1,959 @@
+module btn_top_tb;
+  import btn_pkg::*;
+  import btn_tb_pkg::*;
+
+  parameter int Z = 16;
+  parameter int NUM_CORES = 8;
+
+`ifdef TB_RX2
+  localparam int NUM_PORTS = 2;
+  localparam int LANES = 4 * Z;
+`else
+  localparam int NUM_PORTS = 1;
+  localparam int LANES = 8 * Z;
+`endif
+  localparam int IN_W = 5 * LANES;
+  localparam int KEEP_W = IN_W / 8;
+  localparam int OUT_W = 16 * Z;
+  localparam int OUT_KEEP_W = OUT_W / 8;
+  localparam int FRAME_OUT_W = 3 * OUT_W;
+  localparam int APB_TIMEOUT = 2000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.25 clk = ~clk;
+
+  // PORT SIGNALS
+  logic              in_valid [NUM_PORTS];
+  logic              in_ready [NUM_PORTS];
+  logic [IN_W-1:0]   in_data  [NUM_PORTS];
+  logic [KEEP_W-1:0] in_keep  [NUM_PORTS];
+  logic              in_last  [NUM_PORTS];
+  logic [4:0]        in_user  [NUM_PORTS];
+
+  logic                  out_valid;
+  logic                  out_ready = 1'b0;
+  logic [OUT_W-1:0]      out_data;
+  logic [OUT_KEEP_W-1:0] out_keep;
+  logic                  out_last;
+  logic [STATUS_W-1:0]   out_user;
+
+  logic        psel = 1'b0;
+  logic        penable = 1'b0;
+  logic        pwrite = 1'b0;
+  logic [15:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0]  pstrb = '0;
+  logic        pready;
+  logic [31:0] prdata;
+  logic        pslverr;
+  logic        irq;
+
+  logic enc_ready;
+  logic cw_valid;
+
+  initial begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      in_valid[p] = 1'b0;
+      in_data[p] = '0;
+      in_keep[p] = '0;
+      in_last[p] = 1'b0;
+      in_user[p] = '0;
+    end
+  end
+
+  // DESIGN UNDER TEST
+`ifdef TB_RX2
+  btn_rx2 #(
+      .Z        (Z),
+      .NUM_CORES(NUM_CORES)
+  ) u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_llr0_tvalid (in_valid[0]),
+      .o_llr0_tready (in_ready[0]),
+      .i_llr0_tdata  (in_data[0]),
+      .i_llr0_tkeep  (in_keep[0]),
+      .i_llr0_tlast  (in_last[0]),
+      .i_llr0_tuser  (in_user[0]),
+      .i_llr1_tvalid (in_valid[1]),
+      .o_llr1_tready (in_ready[1]),
+      .i_llr1_tdata  (in_data[1]),
+      .i_llr1_tkeep  (in_keep[1]),
+      .i_llr1_tlast  (in_last[1]),
+      .i_llr1_tuser  (in_user[1]),
+      .o_out_tvalid  (out_valid),
+      .i_out_tready  (out_ready),
+      .o_out_tdata   (out_data),
+      .o_out_tkeep   (out_keep),
+      .o_out_tlast   (out_last),
+      .o_out_tuser   (out_user),
+      .i_psel        (psel),
+      .i_penable     (penable),
+      .i_pwrite      (pwrite),
+      .i_paddr       (paddr),
+      .i_pwdata      (pwdata),
+      .i_pstrb       (pstrb),
+      .i_pprot       (3'b000),
+      .o_pready      (pready),
+      .o_prdata      (prdata),
+      .o_pslverr     (pslverr),
+      .o_irq         (irq)
+  );
+  assign enc_ready = 1'b0;
+  assign cw_valid  = 1'b0;
+`else
+  btn_trx #(
+      .Z        (Z),
+      .NUM_CORES(NUM_CORES)
+  ) u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_llr_tvalid (in_valid[0]),
+      .o_llr_tready (in_ready[0]),
+      .i_llr_tdata  (in_data[0]),
+      .i_llr_tkeep  (in_keep[0]),
+      .i_llr_tlast  (in_last[0]),
+      .i_llr_tuser  (in_user[0]),
+      .o_out_tvalid (out_valid),
+      .i_out_tready (out_ready),
+      .o_out_tdata  (out_data),
+      .o_out_tkeep  (out_keep),
+      .o_out_tlast  (out_last),
+      .o_out_tuser  (out_user),
+      .i_enc_tvalid (1'b0),
+      .o_enc_tready (enc_ready),
+      .i_enc_tdata  ('0),
+      .i_enc_tkeep  ('0),
+      .i_enc_tlast  (1'b0),
+      .i_enc_tuser  ('0),
+      .o_cw_tvalid  (cw_valid),
+      .i_cw_tready  (1'b1),
+      .o_cw_tdata   (),
+      .o_cw_tkeep   (),
+      .o_cw_tlast   (),
+      .o_cw_tuser   (),
+      .i_psel       (psel),
+      .i_penable    (penable),
+      .i_pwrite     (pwrite),
+      .i_paddr      (paddr),
+      .i_pwdata     (pwdata),
+      .i_pstrb      (pstrb),
+      .i_pprot      (3'b000),
+      .o_pready     (pready),
+      .o_prdata     (prdata),
+      .o_pslverr    (pslverr),
+      .o_irq        (irq)
+  );
+`endif
+
+  // TEST STATE
+  string   test_dir;
+  longint  cycle = 0;
+  longint  timeout_cycles = 2_000_000;
+  int      errors = 0;
+  int      phase = 0;
+  bit      gov_present = 1'b0;
+  bit      finished = 1'b0;
+  tb_rng   sink_rng;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, msg);
+    if (errors >= 20) begin
+      $display("TEST FAILED (%0d errors, stopped)", errors);
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  // RESET CHECKS
+  logic rst_low_r = 1'b0;
+  logic after_reset = 1'b0;  // first cycle after a reset
+  logic first_fire [NUM_PORTS];
+  logic first_valid [NUM_PORTS];
+
+  always @(posedge clk) begin
+    rst_low_r   <= !rst_n;
+    after_reset <= rst_low_r && rst_n;
+  end
+
+  // Outputs are checked from the second reset cycle on, when the reset has been sampled
+  a_reset_quiet :
+  assert property (@(posedge clk) (!rst_n && rst_low_r) |-> (!out_valid && !pready))
+  else fail("egress TVALID or PREADY high during reset");
+
+  a_enc_idle :
+  assert property (@(posedge clk) rst_n |-> (!enc_ready && !cw_valid))
+  else fail("encoder port active in a build without an encoder");
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_checks
+    a_ready_in_reset :
+    assert property (@(posedge clk) (!rst_n && rst_low_r) |-> !in_ready[p])
+    else fail($sformatf("port %0d TREADY high during reset", p));
+  end
+
+  // EGRESS HOLD CHECK
+  logic                  out_stall_r = 1'b0;
+  logic [OUT_W-1:0]      out_data_r;
+  logic [OUT_KEEP_W-1:0] out_keep_r;
+  logic                  out_last_r;
+  logic [STATUS_W-1:0]   out_user_r;
+
+  always @(posedge clk) begin
+    if (rst_n && out_stall_r) begin
+      if (!out_valid || out_data !== out_data_r || out_keep !== out_keep_r ||
+          out_last !== out_last_r || out_user !== out_user_r)
+        fail("egress changed while TREADY was low");
+    end
+    out_stall_r <= rst_n && out_valid && !out_ready;
+    out_data_r  <= out_data;
+    out_keep_r  <= out_keep;
+    out_last_r  <= out_last;
+    out_user_r  <= out_user;
+  end
+
+  // SOURCE MONITOR
+  logic   in_fire_r [NUM_PORTS];
+  logic   first_wait_r [NUM_PORTS];
+  bit     src_first_beat [NUM_PORTS];
+  int     tlast_count [NUM_PORTS];
+  longint first_tlast [NUM_PORTS];
+  longint last_tlast [NUM_PORTS];
+  longint low_count [NUM_PORTS];
+  longint low_at_last [NUM_PORTS];
+  longint stall_count [NUM_PORTS];
+  int     wait_cycles [NUM_PORTS];
+
+  initial begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      in_fire_r[p] = 1'b0;
+      first_wait_r[p] = 1'b0;
+      src_first_beat[p] = 1'b0;
+      tlast_count[p] = 0;
+      first_tlast[p] = 0;
+      last_tlast[p] = 0;
+      low_count[p] = 0;
+      low_at_last[p] = 0;
+      stall_count[p] = 0;
+      wait_cycles[p] = 0;
+      first_fire[p] = 1'b0;
+      first_valid[p] = 1'b0;
+    end
+  end
+
+  // APB MONITOR
+  logic        apb_done_r = 1'b0;
+  logic [31:0] apb_rdata_r;
+  logic        apb_err_r;
+  int          apb_waits = 0;
+
+  // LATENCY AND SCOREBOARD STATE
+  longint     latency_queue [2][$];
+  longint     latency_max [2];
+  longint     latency_sum [2];
+  int         latency_count [2];
+  tb_expect   expected [2][$];
+  int         checked [2];
+  int         mismatches = 0;
+  tb_out_beat current [$];
+
+  initial begin
+    for (int s = 0; s < 2; s++) begin
+      latency_max[s] = 0;
+      latency_sum[s] = 0;
+      latency_count[s] = 0;
+      checked[s] = 0;
+    end
+  end
+
+  function automatic string status_text(logic [STATUS_W-1:0] status);
+    return $sformatf("stream %0d entry %0d flips %0d iter %0d parity %0d gov %0d len %0d",
+                     status[0], status[4:1], status[16:5], status[20:17], status[21],
+                     status[22], status[23]);
+  endfunction
+
+  function automatic logic [FRAME_OUT_W-1:0] keep_mask(int beats, logic [OUT_KEEP_W-1:0] last_keep);
+    logic [FRAME_OUT_W-1:0] mask = '0;
+    for (int b = 0; b < beats; b++) begin
+      for (int byte_index = 0; byte_index < OUT_KEEP_W; byte_index++) begin
+        if (b < beats - 1 || last_keep[byte_index])
+          mask[b*OUT_W+byte_index*8+:8] = 8'hFF;
+      end
+    end
+    return mask;
+  endfunction
+
+  // SCOREBOARD
+  function automatic void check_frame();
+    tb_expect               exp;
+    int                     stream;
+    logic [STATUS_W-1:0]    seen_status;
+    logic [FRAME_OUT_W-1:0] seen_data = '0;
+    logic [FRAME_OUT_W-1:0] want_data;
+    logic [FRAME_OUT_W-1:0] mask;
+    logic [STATUS_W-1:0]    want_status;
+    int                     seen_iter;
+    bit                     ok = 1'b1;
+
+    seen_status = current[0].user;
+    stream = int'(seen_status[0]);
+    if (expected[stream].size() == 0) begin
+      fail($sformatf("unexpected egress frame: %s", status_text(seen_status)));
+      mismatches++;
+      return;
+    end
+    exp = expected[stream].pop_front();
+    checked[stream]++;
+
+    // Beats, keep and last
+    if (current.size() != exp.beats) begin
+      fail($sformatf("stream %0d frame %0d: %0d beats, expected %0d", stream, exp.index,
+                     current.size(), exp.beats));
+      ok = 1'b0;
+    end
+    for (int b = 0; b < current.size(); b++) begin
+      logic [OUT_KEEP_W-1:0] want_keep;
+      want_keep = (b == exp.beats - 1) ? exp.last_keep[OUT_KEEP_W-1:0] : '1;
+      if (b < exp.beats && current[b].keep !== want_keep) begin
+        fail($sformatf("stream %0d frame %0d beat %0d: TKEEP %h, expected %h", stream, exp.index,
+                       b, current[b].keep, want_keep));
+        ok = 1'b0;
+      end
+      if (b < 3) seen_data[b*OUT_W+:OUT_W] = current[b].data[OUT_W-1:0];
+    end
+
+    // Status and data, against the iteration count the status reports
+    mask = keep_mask(exp.beats, exp.last_keep[OUT_KEEP_W-1:0]);
+    want_status = exp.status;
+    want_data = exp.data[FRAME_OUT_W-1:0];
+    seen_iter = int'(seen_status[20:17]);
+    if (seen_status !== want_status && seen_status[22] && seen_iter != int'(want_status[20:17])) begin
+      if (!gov_present)
+        fail($sformatf("stream %0d frame %0d: governor cut with no governor built", stream,
+                       exp.index));
+      foreach (exp.history[h]) begin
+        if (exp.history[h].iteration == seen_iter) begin
+          want_data = exp.history[h].data[FRAME_OUT_W-1:0];
+          want_status[16:5] = 12'(exp.history[h].flips);
+          want_status[20:17] = 4'(seen_iter);
+          want_status[21] = exp.history[h].clean;
+          want_status[22] = 1'b1;
+        end
+      end
+      if (seen_iter < 2) fail("governor cut below two iterations");
+    end
+    if (seen_status !== want_status) begin
+      fail($sformatf("stream %0d frame %0d status: %s", stream, exp.index,
+                     status_text(seen_status)));
+      $display("        expected: %s", status_text(want_status));
+      ok = 1'b0;
+    end
+    if ((seen_data & mask) !== (want_data & mask)) begin
+      int wrong = 0;
+      for (int i = 0; i < FRAME_OUT_W; i++) if (mask[i] && seen_data[i] !== want_data[i]) wrong++;
+      fail($sformatf("stream %0d frame %0d: %0d information bits differ", stream, exp.index,
+                     wrong));
+      ok = 1'b0;
+    end
+    if (!ok) mismatches++;
+
+    // Latency from the last LLR accepted
+    if (latency_queue[stream].size() > 0) begin
+      longint latency;
+      latency = current[current.size()-1].cycle - latency_queue[stream].pop_front();
+      latency_count[stream]++;
+      latency_sum[stream] += latency;
+      if (latency > latency_max[stream]) latency_max[stream] = latency;
+    end
+  endfunction
+
+  function automatic void egress_beat();
+    tb_out_beat beat = new();
+    beat.data = '0;
+    beat.keep = '0;
+    beat.data[OUT_W-1:0] = out_data;
+    beat.keep[OUT_KEEP_W-1:0] = out_keep;
+    beat.last = out_last;
+    beat.user = out_user;
+    beat.cycle = cycle;
+    if (current.size() > 0 && out_user !== current[0].user)
+      fail($sformatf("TUSER changed within a frame: %h then %h", current[0].user, out_user));
+    current.push_back(beat);
+    if (out_last) begin
+      check_frame();
+      current.delete();
+    end else if (current.size() > 3) begin
+      fail("egress frame longer than three beats");
+      current.delete();
+    end
+  endfunction
+
+  // CYCLE MONITOR
+  always @(posedge clk) begin
+    cycle = cycle + 1;
+    if (cycle > timeout_cycles && !finished) begin
+      $display("ERROR cycle %0d: watchdog expired", cycle);
+      $display("TEST FAILED (hang)");
+      $fatal(1, "watchdog");
+    end
+
+    // Egress
+    if (rst_n && out_valid && out_ready) egress_beat();
+
+    // Ingress
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      in_fire_r[p] <= rst_n && in_valid[p] && in_ready[p];
+      first_wait_r[p] <= rst_n && in_valid[p] && !in_ready[p] && src_first_beat[p];
+      if (rst_n && in_valid[p] && !in_ready[p]) stall_count[p]++;
+      if (rst_n && tlast_count[p] > 0 && !in_ready[p]) low_count[p]++;
+      if (rst_n && in_valid[p] && in_ready[p] && in_last[p]) begin
+        if (tlast_count[p] == 0) first_tlast[p] = cycle;
+        last_tlast[p] = cycle;
+        low_at_last[p] = low_count[p];
+        tlast_count[p]++;
+      end
+      if (after_reset) begin
+        first_fire[p]  <= in_valid[p] && in_ready[p];
+        first_valid[p] <= in_valid[p];
+      end
+    end
+
+    // APB
+    apb_done_r <= rst_n && psel && penable && pready;
+    apb_rdata_r <= prdata;
+    apb_err_r <= pslverr;
+    if (rst_n && psel && penable && !pready) apb_waits++;
+  end
+
+  // APB TASKS
+  function automatic bit code_table_address(logic [15:0] addr);
+    return addr == REG_CT_WSEL || addr == REG_COMMIT || addr == REG_COMMIT_STS ||
+        (addr >= 16'h0200 && addr < 16'h0400) || (addr >= 16'h0500 && addr < 16'h0600) ||
+        addr >= 16'h8000;
+  endfunction
+
+  task automatic apb_transfer(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                              input logic [3:0] strb, output logic [31:0] rdata,
+                              output logic err);
+    int waits = 0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = wdata;
+    pstrb   = write ? strb : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    forever begin
+      @(negedge clk);
+      if (apb_done_r) break;
+      waits++;
+      if (waits > APB_TIMEOUT) begin
+        fail($sformatf("APB access to %h never completed", addr));
+        break;
+      end
+    end
+    rdata   = apb_rdata_r;
+    err     = apb_err_r;
+    psel    = 1'b0;
+    penable = 1'b0;
+    if (waits > 0 && !code_table_address(addr))
+      fail($sformatf("APB access to %h took %0d wait states", addr, waits));
+  endtask
+
+  task automatic apb_write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                           input int want_err);
+    logic [31:0] rdata;
+    logic err;
+    apb_transfer(1'b1, addr, data, strb, rdata, err);
+    if (want_err >= 0 && err !== want_err[0])
+      fail($sformatf("write %h = %h: PSLVERR %0d, expected %0d", addr, data, err, want_err));
+  endtask
+
+  task automatic apb_read(input logic [15:0] addr, output logic [31:0] data, output logic err);
+    apb_transfer(1'b0, addr, 32'h0, 4'h0, data, err);
+  endtask
+
+  // SOURCES
+  mailbox #(tb_frame) source_box [NUM_PORTS];
+  int released [NUM_PORTS];
+  int frames_done [NUM_PORTS];
+  int frames_loaded [NUM_PORTS];
+  int skip_low [NUM_PORTS];
+  int skip_high [NUM_PORTS];
+
+  function automatic bit skipped(int p, tb_frame frame);
+    return frame.token >= skip_low[p] && frame.token <= skip_high[p];
+  endfunction
+
+  task automatic drive_idle(int p);
+    in_valid[p] = 1'b0;
+    in_last[p] = 1'b0;
+    src_first_beat[p] = 1'b0;
+  endtask
+
+  task automatic source_run(int p);
+    tb_frame frame;
+    forever begin
+      if (source_box[p].num() == 0) drive_idle(p);
+      source_box[p].get(frame);
+
+      // Frames of an earlier phase were dropped by a reset
+      while ((frame.phase > phase || released[p] < frame.token) && !skipped(p, frame)) begin
+        drive_idle(p);
+        @(negedge clk);
+      end
+      if (frame.phase < phase || skipped(p, frame)) begin
+        frames_done[p]++;
+        continue;
+      end
+
+      for (int b = 0; b < frame.beats.size(); b++) begin
+        tb_beat beat = frame.beats[b];
+        repeat (beat.gap) begin
+          drive_idle(p);
+          @(negedge clk);
+        end
+        if (frame.phase != phase) break;
+        in_valid[p] = 1'b1;
+        in_data[p] = beat.data[IN_W-1:0];
+        in_keep[p] = beat.keep[KEEP_W-1:0];
+        in_last[p] = beat.last;
+        in_user[p] = beat.user;
+        src_first_beat[p] = (b == 0);
+        do @(negedge clk); while (!in_fire_r[p] && frame.phase == phase);
+        if (frame.phase != phase) break;
+        if (b == frame.beats.size() - 1 && frame.expect_out)
+          latency_queue[frame.stream].push_back(cycle);
+      end
+      frames_done[p]++;
+    end
+  endtask
+
+  // SINK
+  int  sink_prob = 100;
+  int  burst_period = 0;
+  int  burst_len = 0;
+  bit  sink_hold = 1'b0;
+
+  task automatic sink_run();
+    int burst_left = 0;
+    int since_burst = 0;
+    forever begin
+      @(negedge clk);
+      since_burst++;
+      if (burst_period > 0 && since_burst >= burst_period) begin
+        since_burst = 0;
+        burst_left  = burst_len;
+      end
+      if (sink_hold || burst_left > 0) out_ready = 1'b0;
+      else out_ready = (sink_rng.range(0, 99) < sink_prob);
+      if (burst_left > 0) burst_left--;
+    end
+  endtask
+
+  // FILE LOADING
+  task automatic load_sources(int p);
+    int fd;
+    string line;
+    string kind;
+    tb_frame frame = null;
+    fd = $fopen($sformatf("%s/src%0d.txt", test_dir, p), "r");
+    if (fd == 0) return;
+    while ($fgets(line, fd)) begin
+      if (line.len() < 2) continue;
+      kind = line.substr(0, 0);
+      if (kind == "F") begin
+        int expect_out;
+        frame = new();
+        void'($sscanf(line, "F %d %d %d %d %d", frame.index, frame.phase, frame.token,
+                      frame.stream, expect_out));
+        frame.expect_out = expect_out[0];
+      end else if (kind == "B") begin
+        tb_beat beat = new();
+        int last;
+        void'($sscanf(line, "B %d %d %h %h %h", beat.gap, last, beat.user, beat.keep, beat.data));
+        beat.last = last[0];
+        frame.beats.push_back(beat);
+      end else if (kind == "E") begin
+        source_box[p].put(frame);
+        frames_loaded[p]++;
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic load_expected(int s);
+    int fd;
+    string line;
+    string kind;
+    tb_expect exp = null;
+    fd = $fopen($sformatf("%s/exp%0d.txt", test_dir, s), "r");
+    if (fd == 0) return;
+    while ($fgets(line, fd)) begin
+      if (line.len() < 2) continue;
+      kind = line.substr(0, 0);
+      if (kind == "X") begin
+        exp = new();
+        exp.data = '0;
+        exp.last_keep = '0;
+        void'($sscanf(line, "X %d %d %h %d %h %h", exp.index, exp.phase, exp.status, exp.beats,
+                      exp.last_keep, exp.data));
+        expected[s].push_back(exp);
+      end else if (kind == "H") begin
+        tb_history hist = new();
+        int clean;
+        hist.data = '0;
+        void'($sscanf(line, "H %d %d %d %h", hist.iteration, clean, hist.flips, hist.data));
+        hist.clean = clean[0];
+        exp.history.push_back(hist);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // SEQUENCER COMMANDS
+  task automatic do_reset(int cycles, bit during_write, logic [15:0] addr, logic [31:0] data);
+    if (during_write) begin
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = 1'b1;
+      paddr   = addr;
+      pwdata  = data;
+      pstrb   = 4'hF;
+      @(negedge clk);
+      penable = 1'b1;
+    end
+    rst_n = 1'b0;
+    phase++;
+    current.delete();
+    for (int s = 0; s < 2; s++) begin
+      latency_queue[s].delete();
+      while (expected[s].size() > 0 && expected[s][0].phase < phase) void'(expected[s].pop_front());
+    end
+    repeat (cycles) @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    rst_n   = 1'b1;
+  endtask
+
+  task automatic end_check(longint limit);
+    longint start = cycle;
+    bit idle;
+    forever begin
+      idle = 1'b1;
+      for (int p = 0; p < NUM_PORTS; p++) if (frames_done[p] < frames_loaded[p]) idle = 1'b0;
+      for (int s = 0; s < 2; s++) if (expected[s].size() > 0) idle = 1'b0;
+      if (idle) break;
+      if (cycle - start > limit) begin
+        for (int s = 0; s < 2; s++)
+          if (expected[s].size() > 0)
+            fail($sformatf("stream %0d: %0d frames never delivered (next is frame %0d)", s,
+                           expected[s].size(), expected[s][0].index));
+        for (int p = 0; p < NUM_PORTS; p++)
+          if (frames_done[p] < frames_loaded[p])
+            fail($sformatf("port %0d: source stuck after %0d of %0d frames", p, frames_done[p],
+                           frames_loaded[p]));
+        return;
+      end
+      @(negedge clk);
+    end
+    repeat (200) @(negedge clk);
+    if (current.size() > 0) fail("partial egress frame at the end");
+  endtask
+
+  int level = 0;
+  longint stall_mark [NUM_PORTS];
+
+  task automatic run_script();
+    int fd;
+    string line;
+    string cmd;
+    int a, b, c, d;
+    logic [31:0] rdata;
+    logic err;
+    fd = $fopen($sformatf("%s/script.txt", test_dir), "r");
+    if (fd == 0) begin
+      fail("no script");
+      return;
+    end
+    while ($fgets(line, fd)) begin
+      if (line.len() < 2 || line.substr(0, 0) == "#") continue;
+      void'($sscanf(line, "%s", cmd));
+      a = 0;
+      b = 0;
+      c = 0;
+      d = 0;
+      case (cmd)
+        "W": begin
+          c = 0;
+          void'($sscanf(line, "W %h %h %d", a, b, c));
+          apb_write(16'(a), 32'(b), 4'hF, c);
+        end
+        "WS": begin
+          void'($sscanf(line, "WS %h %h %h %d", a, b, c, d));
+          apb_write(16'(a), 32'(b), 4'(c), d);
+        end
+        "R": begin
+          void'($sscanf(line, "R %h %h %h %d", a, b, c, d));
+          apb_read(16'(a), rdata, err);
+          if (err !== d[0])
+            fail($sformatf("read %h: PSLVERR %0d, expected %0d", a, err, d));
+          else if ((rdata & 32'(c)) !== (32'(b) & 32'(c)))
+            fail($sformatf("read %h = %h, expected %h under mask %h", a, rdata, b, c));
+        end
+        "POLL": begin
+          longint start = cycle;
+          void'($sscanf(line, "POLL %h %h %h %d", a, b, c, d));
+          forever begin
+            apb_read(16'(a), rdata, err);
+            if ((rdata & 32'(c)) == (32'(b) & 32'(c)) && !err) break;
+            if (cycle - start > longint'(d)) begin
+              fail($sformatf("poll %h: still %h, waiting for %h under mask %h", a, rdata, b, c));
+              break;
+            end
+          end
+        end
+        "PRINT": begin
+          string name;
+          void'($sscanf(line, "PRINT %s %h", name, a));
+          apb_read(16'(a), rdata, err);
+          $display("FIGURE %s %0d (0x%h)", name, rdata, rdata);
+        end
+        "PEAK": begin
+          // Prints a register field and fails when it is above a bound
+          string name;
+          void'($sscanf(line, "PEAK %s %h %d %d %d", name, a, b, c, d));
+          apb_read(16'(a), rdata, err);
+          $display("FIGURE %s %0d", name, (rdata >> b) & ((1 << c) - 1));
+          if (((rdata >> b) & ((1 << c) - 1)) > d)
+            fail($sformatf("%s is %0d, above %0d", name, (rdata >> b) & ((1 << c) - 1), d));
+        end
+        "CORES": begin
+          logic [31:0] seen = '0;
+          void'($sscanf(line, "CORES %d %d", a, b));
+          for (int i = 0; i < a; i++) begin
+            apb_read(REG_CORE_STS, rdata, err);
+            seen |= rdata;
+          end
+          $display("FIGURE cores_seen_busy 0x%h", seen[23:16]);
+          if (seen[16+:8] != 8'(b)) fail($sformatf("cores seen busy %h, expected %h", seen[23:16], b));
+        end
+        "STEP": begin
+          // Releases one frame at a time until a first beat is held, then skips the rest
+          int e;
+          int stopped = -1;
+          void'($sscanf(line, "STEP %d %d %d %d", a, b, c, d));
+          for (int token = b; token <= c; token++) begin
+            int done_before = frames_done[a];
+            int held = 0;
+            released[a] = token;
+            while (frames_done[a] == done_before && held < 16) begin
+              @(negedge clk);
+              held = first_wait_r[a] ? held + 1 : 0;
+            end
+            if (held >= 16) begin
+              stopped = token;
+              break;
+            end
+          end
+          if (stopped < 0) fail($sformatf("port %0d never held a first beat", a));
+          else begin
+            $display("FIGURE frames_before_held_beat %0d", stopped - b);
+            skip_low[a] = stopped + 1;
+            skip_high[a] = c;
+            e = 0;
+            while (e < expected[a].size()) begin
+              if (expected[a][e].index > d + stopped - b && expected[a][e].index <= d + c - b)
+                expected[a].delete(e);
+              else e++;
+            end
+          end
+        end
+        "LEVEL": begin
+          void'($sscanf(line, "LEVEL %h %d %d %d", a, b, c, d));
+          level = 0;
+          for (int i = 0; i < d; i++) begin
+            apb_read(16'(a), rdata, err);
+            if (int'((rdata >> b) & ((1 << c) - 1)) > level) level = int'((rdata >> b) & ((1 << c) - 1));
+          end
+          $display("FIGURE level_before %0d", level);
+        end
+        "POLLLE": begin
+          longint start = cycle;
+          void'($sscanf(line, "POLLLE %h %d %d %d", a, b, c, d));
+          forever begin
+            apb_read(16'(a), rdata, err);
+            if (int'((rdata >> b) & ((1 << c) - 1)) <= level) break;
+            if (cycle - start > longint'(d)) begin
+              fail($sformatf("register %h field %0d never fell to %0d", a, (rdata >> b) & ((1 << c) - 1),
+                             level));
+              break;
+            end
+          end
+          $display("FIGURE level_recovered_after %0d", cycle - start);
+        end
+        "MARK": begin
+          void'($sscanf(line, "MARK %d", a));
+          stall_mark[a] = stall_count[a];
+        end
+        "STALLS": begin
+          void'($sscanf(line, "STALLS %d %d", a, b));
+          $display("FIGURE port%0d_stalls_since_mark %0d", a, stall_count[a] - stall_mark[a]);
+          if (stall_count[a] - stall_mark[a] > b)
+            fail($sformatf("port %0d TREADY low with TVALID high for %0d cycles since the mark", a,
+                           stall_count[a] - stall_mark[a]));
+        end
+        "GO": begin
+          void'($sscanf(line, "GO %d %d", a, b));
+          released[a] = b;
+        end
+        "WAIT_SRC": begin
+          longint start = cycle;
+          void'($sscanf(line, "WAIT_SRC %d %d %d", a, b, c));
+          while (frames_done[a] < b && cycle - start < longint'(c)) @(negedge clk);
+          if (frames_done[a] < b) fail($sformatf("port %0d sent %0d frames, waited for %0d", a,
+                                                 frames_done[a], b));
+        end
+        "WAIT_OUT": begin
+          longint start = cycle;
+          void'($sscanf(line, "WAIT_OUT %d %d %d", a, b, c));
+          while (checked[a] < b && cycle - start < longint'(c)) @(negedge clk);
+          if (checked[a] < b) fail($sformatf("stream %0d delivered %0d frames, waited for %0d", a,
+                                             checked[a], b));
+        end
+        "WAIT_IDX": begin
+          // Every frame of the stream with a lower index has been checked or dropped by a reset
+          longint start = cycle;
+          void'($sscanf(line, "WAIT_IDX %d %d %d", a, b, c));
+          while (expected[a].size() > 0 && expected[a][0].index < b && cycle - start < longint'(c))
+            @(negedge clk);
+          if (expected[a].size() > 0 && expected[a][0].index < b)
+            fail($sformatf("stream %0d frame %0d not delivered", a, expected[a][0].index));
+        end
+        "WAIT_STALL": begin
+          longint start = cycle;
+          void'($sscanf(line, "WAIT_STALL %d %d", a, b));
+          while (!first_wait_r[a] && cycle - start < longint'(b)) @(negedge clk);
+          if (!first_wait_r[a]) fail($sformatf("port %0d never held a first beat", a));
+        end
+        "IDLE": begin
+          void'($sscanf(line, "IDLE %d", a));
+          repeat (a) @(negedge clk);
+        end
+        "BP": begin
+          void'($sscanf(line, "BP %d %d %d", a, b, c));
+          sink_prob = a;
+          burst_period = b;
+          burst_len = c;
+        end
+        "HOLD": begin
+          void'($sscanf(line, "HOLD %d", a));
+          sink_hold = a[0];
+        end
+        "RST": begin
+          void'($sscanf(line, "RST %d", a));
+          do_reset(a, 1'b0, 16'h0, 32'h0);
+        end
+        "RSTW": begin
+          void'($sscanf(line, "RSTW %d %h %h", a, b, c));
+          do_reset(a, 1'b1, 16'(b), 32'(c));
+        end
+        "FIRST": begin
+          void'($sscanf(line, "FIRST %d", a));
+          if (!first_valid[a]) fail($sformatf("port %0d had no beat in the first cycle after reset", a));
+          else if (!first_fire[a])
+            fail($sformatf("port %0d did not accept a beat in the first cycle after reset", a));
+        end
+        "IRQ": begin
+          void'($sscanf(line, "IRQ %d", a));
+          if (irq !== a[0]) fail($sformatf("o_irq is %b, expected %0d", irq, a));
+        end
+        "TPUT": begin
+          longint window;
+          void'($sscanf(line, "TPUT %d %d", a, b));
+          window = last_tlast[a] - first_tlast[a];
+          $display("FIGURE port%0d_frames %0d", a, tlast_count[a]);
+          $display("FIGURE port%0d_cycles_first_to_last_tlast %0d", a, window);
+          $display("FIGURE port%0d_tready_low_after_first_frame %0d", a, low_at_last[a]);
+          $display("FIGURE port%0d_stall_cycles %0d", a, stall_count[a]);
+          if (low_at_last[a] > b)
+            fail($sformatf("port %0d TREADY low for %0d cycles after the first frame", a,
+                           low_at_last[a]));
+        end
+        "LAT": begin
+          void'($sscanf(line, "LAT %d %d", a, b));
+          if (latency_count[a] > 0)
+            $display("FIGURE stream%0d_latency_max %0d mean %0.1f over %0d frames", a,
+                     latency_max[a], real'(latency_sum[a]) / latency_count[a], latency_count[a]);
+          if (latency_count[a] == 0) fail($sformatf("no latency measured on stream %0d", a));
+          else if (latency_max[a] > b)
+            fail($sformatf("stream %0d latency %0d above %0d", a, latency_max[a], b));
+        end
+        "END": begin
+          void'($sscanf(line, "END %d", a));
+          end_check(longint'(a));
+        end
+        "TIMEOUT": begin
+          void'($sscanf(line, "TIMEOUT %d", a));
+          timeout_cycles = a;
+        end
+        "GOV": begin
+          void'($sscanf(line, "GOV %d", a));
+          gov_present = a[0];
+        end
+        "NOTE": $display("%s", line.substr(0, line.len() - 2));
+        default: fail($sformatf("unknown command: %s", line));
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  // MAIN
+  initial begin
+    int unsigned seed = 1;
+    if (!$value$plusargs("test=%s", test_dir)) $fatal(1, "no +test= directory");
+    void'($value$plusargs("seed=%d", seed));
+    sink_rng = new(seed);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      source_box[p] = new();
+      released[p] = 0;
+      frames_done[p] = 0;
+      frames_loaded[p] = 0;
+      skip_low[p] = -1;
+      skip_high[p] = -2;
+      load_sources(p);
+    end
+    for (int s = 0; s < 2; s++) load_expected(s);
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      fork
+        automatic int port = p;
+        source_run(port);
+      join_none
+    end
+    fork
+      sink_run();
+    join_none
+
+    // Reset from random initial state
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    phase = 0;
+    rst_n = 1'b1;
+
+    run_script();
+    finished = 1'b1;
+    for (int s = 0; s < 2; s++)
+      if (checked[s] > 0) $display("FIGURE stream%0d_frames_checked %0d", s, checked[s]);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+      $fatal(1, "test failed");
+    end
+  end
+
+endmodule

@@ -1,0 +1,380 @@
+import math
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+from btn_model import channel, codes, fixed  # noqa: E402
+
+# REGISTERS
+ID = 0x0000
+CTRL = 0x0004
+CT_WSEL = 0x0008
+COMMIT = 0x000C
+COMMIT_STS = 0x0010
+ING_ABORT = 0x0014
+IRQ_STATUS = 0x0018
+IRQ_ENABLE = 0x001C
+HDR_DROP = (0x0020, 0x0024)
+LEN_ERR = (0x0028, 0x002C)
+CORE_PARK = 0x0030
+CORE_STS = 0x0034
+LBUF_OCC = 0x0038
+ROB_OCC = 0x003C
+CODE_BASE = 0x0200
+MCS_SHADOW = 0x0400
+MCS_ACTIVE = 0x0500
+CT_DATA = 0x8000
+NO_BLOCK = 0x7F
+NUM_CODES = 8
+RATE_NAMES = ("34", "45", "78", "910")
+
+
+def code_addr(n, offset=0):
+    return CODE_BASE + 16 * n + offset
+
+
+def ct_addr(n, r, c):
+    return CT_DATA + 4096 * n + 256 * r + 4 * c
+
+
+def mcs_word(bank, code, shorten=0, punct=False, max_iter=8, valid=True):
+    return (int(valid) | bank << 1 | code << 2 | int(punct) << 5 | max_iter << 6
+            | shorten << 10)
+
+
+class Entry:
+    def __init__(self, word):
+        self.valid = bool(word & 1)
+        self.bank = word >> 1 & 1
+        self.code = word >> 2 & 7
+        self.punct = bool(word >> 5 & 1)
+        self.max_iter = word >> 6 & 15
+        self.shorten = word >> 10 & 0x7FF
+
+
+class Bench:
+    """One test: the sequencer script, source beats and expected frames."""
+
+    def __init__(self, build, z, seed, cores=8):
+        self.build = build
+        self.z = z
+        self.cores = cores
+        self.rng = np.random.default_rng(seed)
+        self.ports = 2 if build == "rx2" else 1
+        self.lanes = (4 if build == "rx2" else 8) * z
+        self.script = ["TIMEOUT 3000000", "GOV 0"]
+        self.src = [[] for _ in range(self.ports)]
+        self.exp = [[] for _ in range(2)]
+        self.frame_count = [0] * self.ports
+        self.exp_count = [0, 0]
+        self.token = [0] * self.ports
+        self.auto = [True] * self.ports
+        self.phase = 0
+        self.history = z <= 16
+        self.clear_state()
+
+    def clear_state(self):
+        self.banks = [[None] * NUM_CODES for _ in range(2)]
+        self.open_bank = None
+        self.shadow = [[0] * 16 for _ in range(2)]
+        self.active = [[0] * 16 for _ in range(2)]
+        self.et = False
+
+    # SCRIPT
+    def cmd(self, text):
+        self.script.append(text)
+
+    def note(self, text):
+        self.cmd("NOTE " + text)
+
+    def write(self, addr, data, err=0):
+        self.cmd(f"W {addr:x} {data & 0xFFFFFFFF:x} {err}")
+
+    def read(self, addr, value, mask=0xFFFFFFFF, err=0):
+        self.cmd(f"R {addr:x} {value & 0xFFFFFFFF:x} {mask:x} {err}")
+
+    def poll(self, addr, value, mask, timeout=20000):
+        self.cmd(f"POLL {addr:x} {value:x} {mask:x} {timeout}")
+
+    def idle(self, cycles):
+        self.cmd(f"IDLE {cycles}")
+
+    def hold(self, port):
+        """Frames added from now on wait until release() of the same port.
+
+        Without a hold, a frame is released where it is added to the script.
+        """
+        self.token[port] += 1
+        self.auto[port] = False
+        return self.token[port]
+
+    def release(self, port, token=None):
+        self.cmd(f"GO {port} {self.token[port] if token is None else token}")
+        self.auto[port] = True
+
+    def wait_sent(self, port, timeout=200000):
+        self.cmd(f"WAIT_SRC {port} {self.frame_count[port]} {timeout}")
+
+    def wait_out(self, stream, timeout=30000):
+        self.cmd(f"WAIT_IDX {stream} {self.exp_count[stream]} {timeout}")
+
+    def backpressure(self, prob=100, period=0, length=0):
+        self.cmd(f"BP {prob} {period} {length}")
+
+    def reset(self, cycles=5, during_write=None):
+        if during_write:
+            addr, data = during_write
+            self.cmd(f"RSTW {cycles} {addr:x} {data:x}")
+        else:
+            self.cmd(f"RST {cycles}")
+        self.phase += 1
+        self.clear_state()
+
+    def end(self, timeout=30000):
+        self.cmd(f"END {timeout}")
+
+    def set_ctrl(self, et):
+        self.write(CTRL, int(et))
+        self.et = et
+
+    # CODE TABLE
+    def open(self, bank):
+        self.write(CT_WSEL, bank)
+        self.open_bank = bank
+
+    def close(self):
+        self.write(CT_WSEL, 2)
+        self.open_bank = None
+
+    def load(self, bank, n, code, order=True, shuffle=False, absent=False):
+        """Write one code into the open bank with the block writes in column order or shuffled."""
+        assert self.open_bank == bank
+        self.write(code_addr(n), code.rows | code.offset << 4)
+        if order:
+            lo = sum(code.order[i] << 4 * i for i in range(min(8, code.rows)))
+            hi = sum(code.order[8 + i] << 4 * i for i in range(code.rows - 8))
+            self.write(code_addr(n, 4), lo)
+            self.write(code_addr(n, 8), hi)
+        cells = []
+        for r in range(code.rows):
+            for c in range(40):
+                h = int(code.shifts[r, c])
+                if h >= 0:
+                    cells.append((r, c, h))
+                elif absent:
+                    cells.append((r, c, NO_BLOCK))
+        if shuffle:
+            cells = [cells[i] for i in self.rng.permutation(len(cells))]
+        for r, c, h in cells:
+            self.write(ct_addr(n, r, c), h)
+        self.banks[bank][n] = code if order else _natural_order(code)
+
+    def entry(self, stream, index, bank, code, shorten=0, punct=False, max_iter=8, err=0):
+        word = mcs_word(bank, code, shorten, punct, max_iter)
+        self.write(MCS_SHADOW + 64 * stream + 4 * index, word, err)
+        if not err:
+            self.shadow[stream][index] = word
+
+    def invalidate(self, stream, index):
+        """Clear VALID. MAX_ITER stays 1 because a MAX_ITER of 0 gets PSLVERR even here."""
+        word = mcs_word(0, 0, max_iter=1, valid=False)
+        self.write(MCS_SHADOW + 64 * stream + 4 * index, word)
+        self.shadow[stream][index] = word
+
+    def commit(self, stream, wait=True):
+        """Request a commit and, with wait set, poll until it has landed."""
+        self.write(COMMIT, 1 << stream)
+        for e in range(16):
+            ent = Entry(self.shadow[stream][e])
+            if ent.valid and ent.bank == self.open_bank:
+                self.open_bank = None
+        self.active[stream] = list(self.shadow[stream])
+        if wait:
+            self.poll(COMMIT_STS, 0, 1 << stream)
+
+    # FRAMES
+    def port_stream(self, port):
+        return port if self.build == "rx2" else 0
+
+    def lookup(self, stream, index):
+        ent = Entry(self.active[stream][index])
+        if not ent.valid:
+            return None, ent
+        return self.banks[ent.bank][ent.code], ent
+
+    def llrs_for(self, code, ent, kind, ebn0):
+        """Transmitted LLRs (-16 to 15) in transmitted order."""
+        pos = fixed.tx_positions(code, ent.shorten, ent.punct)
+        n = pos.size
+        if kind == "random":
+            return self.rng.integers(-16, 16, n)
+        if kind == "zero":
+            return np.zeros(n, np.int64)
+        if kind == "saturated":
+            return self.rng.choice(np.array([-16, -15, 15]), n)
+        info = self.rng.integers(0, 2, code.k, dtype=np.uint8)
+        info[code.k - ent.shorten:] = 0
+        word = fixed.encode_batch(code, info[None, :])[0]
+        bits = word[pos]
+        if kind == "clean":
+            llrs = np.where(bits == 1, -16, 15)
+            return llrs
+        rate = (code.k - ent.shorten) / n
+        raw = channel.transmit(bits, ebn0, rate, self.rng)
+        llrs = np.rint(np.clip(channel.SCALE * raw, -16, 15)).astype(np.int64)
+        return llrs
+
+    def frame(self, port, entry, kind="awgn", ebn0=3.0, gap=0, beat_gap=0, error=None,
+              stream=None, llrs=None, pause=None, token=None):
+        """Queue one frame on a port and its expected egress frame.
+
+        error is None or one of early, late, keep_mid, keep_last, keep_extra,
+        abort (the frame stops without TLAST after some beats). pause is
+        (beat, cycles), an idle stretch before that beat.
+        """
+        own = self.port_stream(port)
+        tuser_stream = own if stream is None else stream
+        code, ent = self.lookup(own, entry)
+        good = tuser_stream == own and code is not None
+        if code is None:
+            ref = self._any_code()
+            ent = Entry(mcs_word(0, 0, 0, False, 8))
+        else:
+            ref = code
+        if llrs is None:
+            llrs = self.llrs_for(ref, ent, kind, ebn0)
+        n = llrs.size
+        lanes = self.lanes
+        beats = math.ceil(n / lanes)
+        last_lanes = n - (beats - 1) * lanes
+        full_keep = (1 << (lanes * 5 // 8)) - 1
+        last_keep = (1 << (last_lanes * 5 // 8)) - 1
+        user = tuser_stream << 4 | entry
+
+        # Beats as sent
+        padded = np.concatenate([llrs, self.rng.integers(-16, 16, beats * lanes - n)])
+        sent = []
+        for b in range(beats):
+            data = _pack(padded[b * lanes:(b + 1) * lanes])
+            keep = full_keep if b < beats - 1 else last_keep
+            sent.append([data, keep, b == beats - 1])
+        len_err = error is not None
+        if error == "early":
+            stop = int(self.rng.integers(1, beats))
+            sent = sent[:stop]
+            sent[-1][2] = True
+        elif error == "late":
+            sent[-1][2] = False
+            extra = int(self.rng.integers(1, 3))
+            for k in range(extra):
+                sent.append([_pack(self.rng.integers(-16, 16, lanes)), full_keep, k == extra - 1])
+        elif error == "keep_mid":
+            b = int(self.rng.integers(0, beats - 1))
+            sent[b][1] &= ~(1 << int(self.rng.integers(0, lanes * 5 // 8)))
+        elif error == "keep_last":
+            sent[-1][1] &= ~(1 << int(self.rng.integers(0, last_lanes * 5 // 8)))
+        elif error == "keep_extra":
+            if last_keep == full_keep:
+                sent[-1][1] = full_keep >> 1
+            else:
+                sent[-1][1] = (last_keep << 1) | 1
+        elif error == "abort":
+            stop = int(self.rng.integers(1, beats))
+            sent = sent[:stop]
+            sent[-1][2] = False
+
+        # Source lines
+        if token is None and self.auto[port]:
+            self.token[port] += 1
+            self.cmd(f"GO {port} {self.token[port]}")
+        token = self.token[port] if token is None else token
+        index = self.frame_count[port]
+        self.frame_count[port] += 1
+        expect = good
+        lines = [f"F {index} {self.phase} {token} {own} {int(expect)}"]
+        for b, (data, keep, last) in enumerate(sent):
+            g = gap if b == 0 else beat_gap
+            if pause and pause[0] == b:
+                g = pause[1]
+            lines.append(f"B {g} {int(last)} {user:x} {keep:x} {data:x}")
+        lines.append("E")
+        self.src[port].extend(lines)
+        if not good:
+            return None
+
+        # LLRs as the ingress uses them
+        used = np.zeros(n, np.int64)
+        for b, (data, keep, last) in enumerate(sent):
+            if b >= beats:
+                break
+            for j in range(lanes):
+                p = b * lanes + j
+                if p >= n:
+                    break
+                first_byte, last_byte = 5 * j // 8, (5 * j + 4) // 8
+                if all(keep >> x & 1 for x in range(first_byte, last_byte + 1)):
+                    v = data >> 5 * j & 31
+                    used[p] = v - 32 if v >= 16 else v
+            if last:
+                break
+
+        frame_llrs = fixed.insert(code, used, ent.shorten, ent.punct)
+        result = fixed.decode(code, frame_llrs, ent.max_iter, self.et, ent.shorten,
+                              ent.punct)
+        self._expect(own, entry, result, code, ent, len_err)
+        return result
+
+    def _expect(self, stream, entry, result, code, ent, len_err):
+        delivered = code.k - ent.shorten
+        out_w = 16 * self.z
+        beats = math.ceil(delivered / out_w)
+        last_keep = (1 << ((delivered - out_w * (beats - 1)) // 8)) - 1
+        status = (stream | entry << 1 | result.flips << 5 | result.iterations << 17
+                  | int(result.parity_ok) << 21 | int(result.gov_cut) << 22
+                  | int(len_err) << 23)
+        index = self.exp_count[stream]
+        self.exp_count[stream] += 1
+        lines = [f"X {index} {self.phase} {status:x} {beats} {last_keep:x} "
+                 f"{_bits_hex(result.bits[:delivered])}"]
+        if self.history:
+            for n, rec in enumerate(result.history[:-1], start=1):
+                lines.append(f"H {n} {int(rec.clean)} {rec.flips} "
+                             f"{_bits_hex(rec.info[:delivered])}")
+        self.exp[stream].extend(lines)
+
+    def _any_code(self):
+        return codes.load_code("a", "910", self.z)
+
+    # OUTPUT
+    def write_files(self, folder):
+        folder = Path(folder)
+        folder.mkdir(parents=True, exist_ok=True)
+        (folder / "script.txt").write_text("\n".join(self.script) + "\n")
+        for p in range(self.ports):
+            (folder / f"src{p}.txt").write_text("\n".join(self.src[p]) + "\n")
+        for s in range(2):
+            (folder / f"exp{s}.txt").write_text("\n".join(self.exp[s]) + "\n")
+
+
+def _natural_order(code):
+    from dataclasses import replace
+    return replace(code, order=list(range(code.rows)), _cache={})
+
+
+def _pack(values):
+    word = 0
+    for j, v in enumerate(np.asarray(values).tolist()):
+        word |= (int(v) & 31) << 5 * j
+    return word
+
+
+def _bits_hex(bits):
+    bits = np.asarray(bits, dtype=np.uint8)
+    if bits.size == 0:
+        return "0"
+    value = int.from_bytes(np.packbits(bits[::-1]).tobytes(), "big")
+    value >>= (8 - bits.size % 8) % 8
+    return f"{value:x}"

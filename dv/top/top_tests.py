@@ -1,0 +1,947 @@
+import argparse
+import subprocess
+import sys
+import time
+import zlib
+from pathlib import Path
+
+import numpy as np
+
+from gen_top import (COMMIT, COMMIT_STS, CORE_PARK, CORE_STS, CT_WSEL, CTRL,
+                     HDR_DROP, ID, ING_ABORT, IRQ_ENABLE, IRQ_STATUS, LBUF_OCC, LEN_ERR,
+                     MCS_ACTIVE, MCS_SHADOW, NO_BLOCK, RATE_NAMES, ROB_OCC, Bench, code_addr,
+                     codes, ct_addr, mcs_word)
+
+
+# SETUP HELPERS
+
+def load_rates(tb, bank, family="a", rates=RATE_NAMES, first=0, offset=None):
+    """Load one code per rate into codes first, first + 1, ... of a bank."""
+    loaded = []
+    for i, rate in enumerate(rates):
+        code = codes.load_code(family, rate, tb.z)
+        if offset is not None:
+            code = code.with_offset(offset)
+        tb.load(bank, first + i, code)
+        loaded.append(code)
+    return loaded
+
+
+def rate_entries(tb, stream, bank, count=4, first_code=0):
+    """Entries 0-15: plain, shortened and punctured, punctured, and extreme settings."""
+    z = tb.z
+    for e in range(16):
+        code = first_code + e % count
+        group = e // 4
+        if group == 0:
+            tb.entry(stream, e, bank, code)
+        elif group == 1:
+            tb.entry(stream, e, bank, code, shorten=8 * int(tb.rng.integers(1, 2 * z + 1)),
+                     punct=True)
+        elif group == 2:
+            tb.entry(stream, e, bank, code, punct=True, max_iter=int(tb.rng.integers(3, 9)))
+        else:
+            tb.entry(stream, e, bank, code, shorten=16 * z, punct=bool(e & 1),
+                     max_iter=int(tb.rng.integers(1, 9)))
+
+
+def standard_setup(tb, family="a", et=True):
+    tb.open(0)
+    load_rates(tb, 0, family)
+    tb.close()
+    for s in streams(tb):
+        rate_entries(tb, s, 0)
+    commit_all(tb)
+    tb.set_ctrl(et)
+
+
+def streams(tb):
+    return [0, 1] if tb.build == "rx2" else [0]
+
+
+def commit_all(tb):
+    mask = 0
+    for s in streams(tb):
+        mask |= 1 << s
+    tb.write(COMMIT, mask)
+    for s in streams(tb):
+        tb.active[s] = list(tb.shadow[s])
+        for e in range(16):
+            word = tb.shadow[s][e]
+            if word & 1 and (word >> 1 & 1) == tb.open_bank:
+                tb.open_bank = None
+    tb.poll(COMMIT_STS, 0, 3)
+
+
+def traffic(tb, frames, entries=range(16), ebn0=(2.0, 5.0), gaps=False, kinds=None):
+    for port in range(tb.ports):
+        for _ in range(frames):
+            entry = int(tb.rng.choice(list(entries)))
+            kind = "awgn" if kinds is None else str(tb.rng.choice(kinds))
+            gap = int(tb.rng.integers(0, 12)) if gaps and tb.rng.random() < 0.4 else 0
+            beat_gap = int(tb.rng.integers(0, 3)) if gaps and tb.rng.random() < 0.2 else 0
+            tb.frame(port, entry, kind, float(tb.rng.uniform(*ebn0)), gap=gap, beat_gap=beat_gap)
+
+
+def id_value(tb):
+    return (0xB7 | (1 if tb.build == "rx2" else 0) << 8 | tb.z << 12 | tb.cores << 20
+            | 4 << 28)
+
+
+# TESTS
+
+def t_regs(tb):
+    tb.note("reset values")
+    tb.read(ID, id_value(tb))
+    for addr, value in [(CTRL, 0), (CT_WSEL, 2), (COMMIT, 0), (COMMIT_STS, 0), (ING_ABORT, 0),
+                        (IRQ_STATUS, 0), (IRQ_ENABLE, 0), (HDR_DROP[0], 0), (HDR_DROP[1], 0),
+                        (LEN_ERR[0], 0), (LEN_ERR[1], 0), (CORE_PARK, 0), (CORE_STS, 0),
+                        (LBUF_OCC, 0), (ROB_OCC, 0)]:
+        tb.read(addr, value)
+    for s in range(2):
+        for e in range(16):
+            tb.read(MCS_SHADOW + 64 * s + 4 * e, 0)
+            tb.read(MCS_ACTIVE + 64 * s + 4 * e, 0)
+    tb.cmd("IRQ 0")
+
+    tb.note("read and write")
+    tb.write(CTRL, 1)
+    tb.read(CTRL, 1)
+    tb.write(CTRL, 0)
+    tb.write(IRQ_ENABLE, 0x3F)
+    tb.read(IRQ_ENABLE, 0x3F)
+    tb.write(IRQ_ENABLE, 0)
+    park = (1 << tb.cores) - 1
+    tb.write(CORE_PARK, park)
+    tb.read(CORE_PARK, park)
+    tb.poll(CORE_STS, park, 0xFF, 200)
+    tb.write(CORE_PARK, 0)
+    tb.poll(CORE_STS, 0, 0xFF, 200)
+    tb.write(ING_ABORT, 1)
+    tb.read(ING_ABORT, 0)
+    tb.read(LEN_ERR[0], 0)
+    for e in range(16):
+        word = mcs_word(int(e & 1), e % 8, 8 * e, bool(e & 2), 1 + e % 8)
+        tb.write(MCS_SHADOW + 4 * e, word)
+        tb.read(MCS_SHADOW + 4 * e, word)
+        tb.shadow[0][e] = word
+    tb.read(MCS_ACTIVE, 0)
+
+    tb.note("PSLVERR on the address and the access")
+    for addr in [0x0040, 0x0100, 0x01FC, 0x0600, 0x4000, 0x7FFC]:
+        tb.read(addr, 0, 0, err=1)
+        tb.write(addr, 0, err=1)
+    tb.read(0x0005, 0, 0, err=1)
+    tb.write(0x0006, 0, err=1)
+    tb.cmd(f"WS {CTRL:x} 1 1 1")
+    tb.cmd(f"WS {CTRL:x} 1 7 1")
+    tb.read(CTRL, 0)
+    for addr in [ID, COMMIT_STS, HDR_DROP[0], HDR_DROP[1], LEN_ERR[0], LEN_ERR[1], CORE_STS,
+                 LBUF_OCC, ROB_OCC, MCS_ACTIVE, MCS_ACTIVE + 4]:
+        tb.write(addr, 0, err=1)
+    tb.read(ID, id_value(tb))
+    tb.write(CTRL, 2, err=1)
+    tb.write(IRQ_ENABLE, 0x40, err=1)
+    tb.write(CT_WSEL, 4, err=1)
+    tb.write(CT_WSEL, 3, err=1)
+    tb.write(COMMIT, 4, err=1)
+    if tb.cores < 32:
+        tb.write(CORE_PARK, 1 << tb.cores, err=1)
+    tb.read(CORE_PARK, 0)
+
+    tb.note("PSLVERR with no bank open")
+    tb.read(code_addr(0), 0, 0, err=1)
+    tb.write(code_addr(0), 4, err=1)
+    tb.read(ct_addr(0, 0, 0), 0, 0, err=1)
+    tb.write(ct_addr(0, 0, 0), 1, err=1)
+
+    tb.note("code table checks")
+    tb.open(0)
+    tb.read(CT_WSEL, 0)
+    tb.read(COMMIT_STS, 1 << 4, 0x3333)
+    tb.write(code_addr(8), 4, err=1)
+    tb.read(code_addr(8), 0, 0, err=1)
+    tb.read(code_addr(0), 0)
+    tb.read(ct_addr(0, 0, 0), 0, 0, err=1)
+    tb.write(code_addr(0, 4), 0x3210, err=1)
+    for rows in (0, 3, 11, 15):
+        tb.write(code_addr(0), rows, err=1)
+    tb.write(code_addr(0), 4 | 3 << 4)
+    tb.read(code_addr(0), 4 | 3 << 4 | 1 << 31)
+    tb.read(code_addr(0, 4), 0x3210, 0xFFFF)
+    tb.write(code_addr(0, 4), 0x3215, err=1)
+    tb.write(code_addr(0, 4), 0xFFFF0123)
+    tb.read(code_addr(0, 4), 0x0123, 0xFFFF)
+    tb.write(code_addr(0, 8), 0x00)
+    tb.write(code_addr(0, 4), 0x3210)
+    tb.read(ct_addr(0, 4, 0), 0, 0, err=1)
+    tb.write(ct_addr(0, 4, 0), 1, err=1)
+    tb.read(ct_addr(0, 0, 40), 0, 0, err=1)
+    tb.read(ct_addr(0, 0, 63), 0, 0, err=1)
+    tb.read(ct_addr(1, 0, 0), 0, 0, err=1)
+    tb.write(ct_addr(0, 0, 0), tb.z, err=1)
+    tb.write(ct_addr(0, 0, 0), 0x40, err=1)
+    tb.write(ct_addr(0, 0, 0), 0x7E, err=1)
+    tb.write(ct_addr(0, 0, 0), tb.z - 1)
+    tb.read(ct_addr(0, 0, 0), tb.z - 1)
+    tb.write(ct_addr(0, 0, 0), NO_BLOCK)
+    tb.read(ct_addr(0, 0, 0), NO_BLOCK)
+    for c in range(32):
+        tb.write(ct_addr(0, 0, c), c % tb.z)
+    tb.write(ct_addr(0, 0, 32), 1, err=1)
+    tb.write(ct_addr(0, 0, 36), 1, err=1)
+    tb.read(ct_addr(0, 0, 32), NO_BLOCK)
+    tb.write(ct_addr(0, 0, 31), NO_BLOCK)
+    tb.write(ct_addr(0, 0, 36), 2)
+    tb.write(ct_addr(0, 2, 36), 2, err=1)
+    tb.write(ct_addr(0, 2, 39), 2, err=1)
+    tb.write(ct_addr(0, 0, 37), 2, err=1)
+    tb.write(ct_addr(0, 3, 38), 5)
+    tb.write(ct_addr(0, 3, 39), 6)
+    tb.read(ct_addr(0, 3, 38), 5)
+    tb.read(ct_addr(0, 2, 36), NO_BLOCK)
+    tb.read(ct_addr(0, 0, 36), 2)
+
+    tb.note("rewriting ROWS clears the blocks")
+    tb.write(code_addr(0), 5 | 1 << 4)
+    for r in range(5):
+        for c in (0, 5, 31, 36, 39):
+            tb.read(ct_addr(0, r, c), NO_BLOCK)
+    tb.read(code_addr(0, 4), 0x43210, 0xFFFFF)
+
+    tb.note("full code readback")
+    code = codes.load_code("a", "34", tb.z)
+    tb.load(0, 1, code)
+    tb.read(code_addr(1), code.rows | code.offset << 4 | 1 << 31)
+    for r in range(code.rows):
+        for c in range(40):
+            h = int(code.shifts[r, c])
+            tb.read(ct_addr(1, r, c), h if h >= 0 else NO_BLOCK)
+
+    tb.note("MCS checks")
+    base = MCS_SHADOW + 64
+    tb.write(base, mcs_word(0, 1, shorten=4), err=1)
+    tb.write(base, mcs_word(0, 1, shorten=16 * tb.z + 8), err=1)
+    tb.write(base, mcs_word(0, 1, max_iter=0), err=1)
+    tb.write(base, mcs_word(0, 1, max_iter=9), err=1)
+    tb.write(base, mcs_word(0, 1) | 1 << 21, err=1)
+    tb.write(base, 0, err=1)
+    tb.read(base, 0)
+    tb.write(base, mcs_word(0, 1, shorten=16 * tb.z, max_iter=8))
+    tb.read(base, mcs_word(0, 1, shorten=16 * tb.z, max_iter=8))
+
+    tb.note("commit of a map naming the open bank closes it")
+    for e in range(16):
+        tb.invalidate(0, e)
+    tb.entry(0, 3, 0, 1, max_iter=4)
+    tb.write(IRQ_ENABLE, 1 << 4)
+    tb.commit(0)
+    tb.read(CT_WSEL, 2)
+    tb.read(COMMIT_STS, 1 << 8, 0x3333)
+    tb.read(MCS_ACTIVE + 12, mcs_word(0, 1, max_iter=4))
+    tb.read(IRQ_STATUS, 1 << 4)
+    tb.cmd("IRQ 1")
+    tb.write(CT_WSEL, 0, err=1)
+    tb.write(IRQ_STATUS, 1 << 4)
+    tb.read(IRQ_STATUS, 0)
+    tb.cmd("IRQ 0")
+    tb.write(IRQ_ENABLE, 0)
+    tb.open(1)
+    tb.read(COMMIT_STS, 1 << 5 | 1 << 8, 0x3333)
+    tb.close()
+    tb.read(COMMIT_STS, 1 << 8, 0x3333)
+
+    tb.note("bank referenced while a frame is in progress")
+    tb.set_ctrl(True)
+    tb.hold(0)
+    tb.frame(0, 3, "clean", pause=(2, 300))
+    tb.release(0)
+    tb.idle(60)
+    tb.read(COMMIT_STS, 1 << 8 | 1 << 12, 0x3333)
+    tb.wait_out(0)
+    tb.poll(COMMIT_STS, 1 << 8, 0x3333, 2000)
+
+    tb.note("CT_WSEL of a bank that is referenced but no longer active")
+    tb.open(1)
+    tb.load(1, 0, codes.load_code("b", "910", tb.z))
+    tb.close()
+    tb.entry(0, 2, 0, 1, max_iter=8)
+    tb.commit(0)
+    tb.set_ctrl(False)
+    tb.hold(0)
+    tb.frame(0, 2, "awgn", 3.0, pause=(3, 200))
+    tb.release(0)
+    tb.idle(40)
+    for e in range(16):
+        tb.invalidate(0, e)
+    tb.entry(0, 2, 1, 0)
+    tb.write(COMMIT, 1)
+    tb.read(COMMIT_STS, 1 | 3 << 8 | 1 << 12, 0x3333)
+    tb.active[0] = list(tb.shadow[0])
+    tb.poll(COMMIT_STS, 0, 1, 2000)
+    tb.read(COMMIT_STS, 1 << 9 | 1 << 12, 0x3333)
+    tb.write(CT_WSEL, 0, err=1)
+    tb.wait_out(0)
+    tb.poll(COMMIT_STS, 1 << 9, 0x3333, 2000)
+    tb.open(0)
+    tb.close()
+
+    if tb.build == "trx":
+        tb.note("transmit stream commits at once")
+        tb.entry(1, 0, 0, 1)
+        tb.commit(1)
+        tb.read(IRQ_STATUS, 1 << 5, 1 << 5)
+    tb.end()
+
+
+def t_rates(tb, frames=40, et=True, gaps=False, bp=(70, 0, 0), cores_check=False):
+    standard_setup(tb, et=et)
+    tb.backpressure(*bp)
+    for p in range(tb.ports):
+        tb.hold(p)
+    traffic(tb, frames, gaps=gaps)
+    for p in range(tb.ports):
+        tb.release(p)
+    if cores_check:
+        tb.cmd(f"CORES 300 {(1 << tb.cores) - 1}")
+    tb.end()
+    tb.cmd(f"PEAK rob_peak {ROB_OCC:x} 16 8 255")
+    tb.cmd(f"PEAK lbuf_peak {LBUF_OCC:x} 16 5 16")
+
+
+def t_rates_noet(tb):
+    t_rates(tb, frames=40, et=False, bp=(100, 0, 0), cores_check=True)
+
+
+def t_rates_gaps(tb):
+    standard_setup(tb, et=True)
+    tb.backpressure(60, 150, 40)
+    for half, et in enumerate((True, False)):
+        tb.hold(0)
+        if tb.ports > 1:
+            tb.hold(1)
+        if half:
+            tb.set_ctrl(et)
+        traffic(tb, 24, gaps=True, ebn0=(1.5, 4.0))
+        for p in range(tb.ports):
+            tb.release(p)
+            tb.wait_sent(p)
+    tb.end()
+
+
+def t_hdr_err(tb):
+    standard_setup(tb)
+    tb.entry(0, 12, 0, 6)
+    for s in streams(tb):
+        for e in (13, 14, 15):
+            tb.invalidate(s, e)
+        if s == 1:
+            tb.entry(1, 12, 0, 6)
+    commit_all(tb)
+    tb.write(IRQ_STATUS, 0x3F)
+    tb.write(IRQ_ENABLE, 0xF)
+    drops = [0, 0]
+    for port in range(tb.ports):
+        own = tb.port_stream(port)
+        tb.hold(port)
+        for rnd in range(3):
+            tb.frame(port, int(tb.rng.integers(0, 12)), "awgn", 3.0)
+            tb.frame(port, 1, "awgn", stream=1 - own, gap=rnd)
+            tb.frame(port, int(tb.rng.integers(13, 16)), "random")
+            tb.frame(port, 2, "awgn", 3.0)
+            tb.frame(port, 12, "random", error="late" if rnd == 1 else None)
+            tb.frame(port, 0, "awgn", 3.0)
+            drops[own] += 3
+        tb.release(port)
+    tb.end()
+    for s in streams(tb):
+        tb.read(HDR_DROP[s], drops[s])
+        tb.read(LEN_ERR[s], 0)
+    irq = sum(1 << s for s in streams(tb))
+    tb.read(IRQ_STATUS, irq)
+    tb.cmd("IRQ 1")
+    tb.write(IRQ_STATUS, irq)
+    tb.read(IRQ_STATUS, 0)
+    tb.cmd("IRQ 0")
+
+
+def t_len_err(tb):
+    standard_setup(tb)
+    tb.write(IRQ_STATUS, 0x3F)
+    tb.write(IRQ_ENABLE, 0xC)
+    counts = [0, 0]
+    for port in range(tb.ports):
+        own = tb.port_stream(port)
+        tb.hold(port)
+        for rnd in range(2):
+            for error in ("early", "late", "keep_mid", "keep_last", "keep_extra"):
+                tb.frame(port, int(tb.rng.integers(0, 16)), "awgn", 3.5, error=error,
+                         gap=int(tb.rng.integers(0, 3)))
+                tb.frame(port, int(tb.rng.integers(0, 16)), "awgn", 3.5)
+                counts[own] += 1
+        tb.release(port)
+    tb.backpressure(80, 0, 0)
+    tb.end()
+    for s in streams(tb):
+        tb.read(LEN_ERR[s], counts[s])
+        tb.read(HDR_DROP[s], 0)
+    irq = sum(1 << (2 + s) for s in streams(tb))
+    tb.read(IRQ_STATUS, irq)
+    tb.cmd("IRQ 1")
+    tb.write(IRQ_STATUS, irq)
+    tb.cmd("IRQ 0")
+
+
+def t_abort(tb):
+    """A source stops mid-frame with a commit pending, the abort frees the commit and the bank."""
+    tb.open(0)
+    load_rates(tb, 0, "a", ("910",))
+    tb.close()
+    tb.open(1)
+    load_rates(tb, 1, "b", ("78",))
+    tb.close()
+    port = tb.ports - 1
+    stream = tb.port_stream(port)
+    for s in streams(tb):
+        # In RX2 the other stream runs on bank 1, so bank 0 has one user
+        bank = 0 if s == stream else 1
+        tb.entry(s, 0, bank, 0)
+        tb.entry(s, 1, bank, 0, shorten=64, punct=True)
+    commit_all(tb)
+    tb.set_ctrl(True)
+    tb.hold(port)
+    tb.frame(port, 0, "awgn", 3.0)
+    tb.frame(port, 1, "awgn", 3.0, error="abort")
+    tb.release(port)
+    tb.wait_sent(port)
+    tb.idle(20)
+    tb.read(COMMIT_STS, 1 << 8 | 1 << 12, 0x1100)
+    tb.entry(stream, 0, 1, 0)
+    tb.entry(stream, 1, 1, 0, punct=True)
+    tb.write(COMMIT, 1 << stream)
+    tb.idle(30)
+    tb.read(COMMIT_STS, 1 << stream | 1 << 8 | 1 << 9 | 1 << 12, 0x1303)
+    tb.read(COMMIT, 1 << stream)
+    tb.write(MCS_SHADOW + 64 * stream + 8, mcs_word(1, 0), err=1)
+    tb.write(CT_WSEL, 0, err=1)
+    tb.write(ING_ABORT, 1 << stream)
+    tb.active[stream] = list(tb.shadow[stream])
+    tb.poll(COMMIT_STS, 0, 1 << stream, 200)
+    tb.wait_out(stream)
+    tb.read(IRQ_STATUS, 1 << (4 + stream) | 1 << (2 + stream), 1 << (4 + stream) | 1 << (2 + stream))
+    tb.read(LEN_ERR[stream], 1)
+    tb.poll(COMMIT_STS, 0, 1 << 8 | 1 << 12, 2000)
+    tb.open(0)
+    tb.read(CT_WSEL, 0)
+    tb.close()
+
+    tb.note("new map after the abort")
+    tb.hold(port)
+    for _ in range(4):
+        tb.frame(port, int(tb.rng.integers(0, 2)), "awgn", 3.0)
+    tb.note("abort of a frame dropped for its header")
+    tb.frame(port, 5, "random", error="abort")
+    tb.release(port)
+    tb.wait_sent(port)
+    tb.idle(10)
+    tb.write(ING_ABORT, 1 << stream)
+    tb.hold(port)
+    tb.frame(port, 0, "awgn", 3.0)
+    tb.release(port)
+    tb.end()
+    tb.read(LEN_ERR[stream], 1)
+    tb.read(HDR_DROP[stream], 1)
+    tb.read(ING_ABORT, 0)
+
+
+def t_reset(tb):
+    standard_setup(tb)
+    tb.backpressure(50, 0, 0)
+    tb.hold(0)
+    traffic(tb, 30)
+    tb.release(0)
+    if tb.ports > 1:
+        tb.release(1)
+    tb.cmd("WAIT_OUT 0 4 30000")
+    tb.note("reset in mid-traffic")
+    first = []
+    for port in range(tb.ports):
+        first.append(tb.hold(port))
+        tb.release(port)
+    tb.reset(4)
+    tb.read(ID, id_value(tb))
+    for p in range(tb.ports):
+        tb.cmd(f"FIRST {p}")
+    tb.read(CT_WSEL, 2)
+    tb.read(COMMIT_STS, 0)
+    tb.read(MCS_ACTIVE, 0)
+    tb.read(LEN_ERR[0], 0)
+    tb.read(ROB_OCC, 0, 0xFF)
+    # The first beat after reset meets an empty map, so its frame is dropped
+    for port in range(tb.ports):
+        tb.frame(port, 0, "random", token=first[port])
+    tb.wait_sent(0)
+    tb.read(HDR_DROP[0], 1)
+    tb.read(IRQ_STATUS, 1, 1)
+    tb.write(IRQ_STATUS, 0x3F)
+
+    tb.note("traffic after reset")
+    standard_setup(tb)
+    tb.hold(0)
+    if tb.ports > 1:
+        tb.hold(1)
+    traffic(tb, 12)
+    for p in range(tb.ports):
+        tb.release(p)
+    for s in streams(tb):
+        tb.wait_out(s)
+
+    tb.note("reset during a table write with frames in flight")
+    tb.cmd("HOLD 1")
+    tb.hold(0)
+    traffic(tb, 30)
+    tb.release(0)
+    if tb.ports > 1:
+        tb.release(1)
+    tb.idle(200)
+    tb.open(1)
+    code = codes.load_code("b", "34", tb.z)
+    tb.write(code_addr(2), code.rows | code.offset << 4)
+    for c in range(12):
+        if code.shifts[0, c] >= 0:
+            tb.write(ct_addr(2, 0, c), int(code.shifts[0, c]))
+    tb.reset(3, during_write=(ct_addr(2, 1, 0), 5))
+    tb.cmd("HOLD 0")
+    tb.read(CT_WSEL, 2)
+    tb.read(COMMIT_STS, 0)
+    tb.read(ct_addr(2, 0, 0), 0, 0, err=1)
+    tb.open(1)
+    tb.read(code_addr(2), 0)
+    tb.read(ct_addr(2, 0, 0), 0, 0, err=1)
+    tb.close()
+    tb.read(LBUF_OCC, 0, 0x1F1F)
+    tb.read(ROB_OCC, 0, 0xFF)
+
+    tb.note("traffic after the second reset")
+    standard_setup(tb)
+    tb.hold(0)
+    if tb.ports > 1:
+        tb.hold(1)
+    traffic(tb, 12)
+    for p in range(tb.ports):
+        tb.release(p)
+    tb.end()
+
+
+def t_dispatch_stall(tb, rate="34", frames=600, ebn0=(4.0, 5.0)):
+    """Stall dispatch in mid-run by an egress stall and by parking cores, then recover."""
+    tb.open(0)
+    load_rates(tb, 0, "a", (rate,))
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0)
+    commit_all(tb)
+    tb.set_ctrl(rate == "34")
+    for p in range(tb.ports):
+        tb.hold(p)
+    traffic(tb, frames, entries=[0], ebn0=ebn0)
+    for p in range(tb.ports):
+        tb.release(p)
+    tb.idle(100)
+    tb.cmd(f"LEVEL {LBUF_OCC:x} 0 5 6")
+    tb.cmd("HOLD 1")
+    tb.idle(600)
+    tb.cmd(f"PRINT lbuf_occ_in_stall {LBUF_OCC:x}")
+    tb.cmd("HOLD 0")
+    tb.cmd(f"POLLLE {LBUF_OCC:x} 0 5 2000")
+    for p in range(tb.ports):
+        tb.cmd(f"MARK {p}")
+    tb.idle(60)
+    for p in range(tb.ports):
+        tb.cmd(f"STALLS {p} 0")
+    tb.write(CORE_PARK, 0xF0 & ((1 << tb.cores) - 1))
+    tb.idle(300)
+    tb.cmd(f"PRINT lbuf_occ_while_parked {LBUF_OCC:x}")
+    tb.write(CORE_PARK, 0)
+    tb.cmd(f"POLLLE {LBUF_OCC:x} 0 5 2000")
+    for p in range(tb.ports):
+        tb.cmd(f"MARK {p}")
+    tb.idle(60)
+    for p in range(tb.ports):
+        tb.cmd(f"STALLS {p} 0")
+    tb.end()
+    tb.cmd(f"PEAK rob_peak {ROB_OCC:x} 16 8 255")
+
+
+def t_dispatch_stall_910(tb):
+    t_dispatch_stall(tb, "910", 600, (4.0, 5.0))
+
+
+def t_rob_peak(tb):
+    """Rate 3/4 under full load with some frames running to the cap."""
+    tb.open(0)
+    load_rates(tb, 0, "a", ("34",))
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0)
+    commit_all(tb)
+    tb.set_ctrl(True)
+    for p in range(tb.ports):
+        tb.hold(p)
+        for i in range(200):
+            tb.frame(p, 0, "random" if i % 40 == 20 else "awgn", 4.5)
+        tb.release(p)
+    tb.end()
+    for p in range(tb.ports):
+        tb.cmd(f"TPUT {p} 1000000")
+    tb.cmd(f"PEAK rob_peak {ROB_OCC:x} 16 8 72")
+    tb.cmd(f"PEAK lbuf_peak {LBUF_OCC:x} 16 5 16")
+
+
+def t_w3(tb):
+    code = codes.load_code("w3", "910", tb.z)
+    tb.open(0)
+    tb.load(0, 0, code)
+    full = [r for r in range(code.rows) if code.row_weight(r) == 32][0]
+    spare = [c for c in range(code.info_cols) if code.shifts[full, c] < 0][0]
+    tb.write(ct_addr(0, full, spare), 1, err=1)
+    tb.read(ct_addr(0, full, spare), NO_BLOCK)
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0)
+        tb.entry(s, 1, 0, 0, punct=True)
+        tb.entry(s, 2, 0, 0, shorten=8 * tb.z, punct=True, max_iter=5)
+    commit_all(tb)
+    tb.set_ctrl(True)
+    tb.backpressure(80, 0, 0)
+    for p in range(tb.ports):
+        tb.hold(p)
+        for _ in range(16):
+            tb.frame(p, int(tb.rng.integers(0, 3)), "awgn", float(tb.rng.uniform(3.0, 5.0)))
+        tb.release(p)
+    tb.end()
+
+
+def disjoint_code(tb, old):
+    """A four-row code whose blocks avoid every block of the old code's rows."""
+    z, rows = tb.z, 4
+    shifts = -np.ones((rows, 40), np.int64)
+    for c in range(40 - rows):
+        free = [r for r in range(rows) if old.shifts[r, c] < 0]
+        for r in free[:3]:
+            shifts[r, c] = int(tb.rng.integers(0, z))
+    for j in range(rows):
+        shifts[j, 40 - rows + j] = int(tb.rng.integers(0, z))
+        if j + 1 < rows:
+            shifts[j + 1, 40 - rows + j] = int(tb.rng.integers(0, z))
+    shifts[0, 40 - rows] = 0 if shifts[0, 40 - rows] < 0 else shifts[0, 40 - rows]
+    # Keep every row within 32 blocks
+    for r in range(rows):
+        extra = np.count_nonzero(shifts[r] >= 0) - 32
+        for c in range(40 - rows):
+            if extra <= 0:
+                break
+            if shifts[r, c] >= 0 and np.count_nonzero(shifts[:, c] >= 0) > 1:
+                shifts[r, c] = -1
+                extra -= 1
+    code = codes.Code(z=z, rows=rows, shifts=shifts, order=[2, 0, 3, 1], offset=2,
+                      name="disjoint")
+    code.validate()
+    overlap = np.count_nonzero((shifts >= 0) & (old.shifts[:rows] >= 0))
+    assert overlap == 0
+    return code
+
+
+def t_reload(tb):
+    old = codes.load_code("a", "34", tb.z)
+    tb.open(0)
+    tb.load(0, 0, old, shuffle=True, absent=True)
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0)
+        tb.entry(s, 1, 0, 0, shorten=16, punct=True)
+    commit_all(tb)
+    tb.set_ctrl(True)
+    for p in range(tb.ports):
+        tb.hold(p)
+        for _ in range(8):
+            tb.frame(p, int(tb.rng.integers(0, 2)), "awgn", 3.0)
+        tb.release(p)
+    for s in streams(tb):
+        tb.wait_out(s)
+
+    tb.note("reload code 0 with four rows")
+    for s in streams(tb):
+        for e in (0, 1):
+            tb.invalidate(s, e)
+    commit_all(tb)
+    tb.poll(COMMIT_STS, 0, 0x3300, 2000)
+    new = disjoint_code(tb, old)
+    tb.open(0)
+    tb.load(0, 0, new, shuffle=True, absent=bool(tb.rng.integers(0, 2)))
+    for r in range(new.rows):
+        for c in range(40):
+            h = int(new.shifts[r, c])
+            tb.read(ct_addr(0, r, c), h if h >= 0 else NO_BLOCK)
+    tb.read(ct_addr(0, 4, 0), 0, 0, err=1)
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0)
+        tb.entry(s, 1, 0, 0, shorten=8 * tb.z, punct=True)
+    commit_all(tb)
+    for p in range(tb.ports):
+        tb.hold(p)
+        for _ in range(8):
+            tb.frame(p, int(tb.rng.integers(0, 2)), "awgn", 3.5)
+        tb.release(p)
+    tb.end()
+
+
+def t_commit_wait(tb):
+    """A commit while a first beat waits with TREADY low: that frame keeps the old map."""
+    tb.open(0)
+    load_rates(tb, 0, "a", ("910",))
+    tb.close()
+    tb.open(1)
+    load_rates(tb, 1, "b", ("910",))
+    tb.close()
+    port = 0
+    stream = tb.port_stream(port)
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0)
+    commit_all(tb)
+    tb.set_ctrl(True)
+    tb.cmd("HOLD 1")
+    first_token = tb.token[port] + 1
+    first_index = tb.frame_count[port]
+    count = 140
+    for _ in range(count):
+        tb.hold(port)
+        tb.frame(port, 0, "awgn", 4.0)
+    tb.cmd(f"STEP {port} {first_token} {first_token + count - 1} {first_index}")
+    tb.entry(stream, 0, 1, 0)
+    tb.write(COMMIT, 1 << stream)
+    tb.idle(40)
+    tb.read(COMMIT_STS, 1 << stream, 1 << stream)
+    tb.active[stream] = list(tb.shadow[stream])
+    tb.cmd("HOLD 0")
+    tb.poll(COMMIT_STS, 0, 1 << stream, 5000)
+    tb.hold(port)
+    for _ in range(10):
+        tb.frame(port, 0, "awgn", 4.0)
+    tb.release(port)
+    tb.end()
+
+
+def t_two_offsets(tb):
+    """Codes of offsets 1 and 2 in flight together across commits."""
+    tb.open(0)
+    load_rates(tb, 0, "a", ("45",), offset=1)
+    tb.close()
+    tb.open(1)
+    load_rates(tb, 1, "b", ("45",), offset=2)
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0)
+    commit_all(tb)
+    tb.set_ctrl(True)
+    tb.backpressure(50, 0, 0)
+    for k in range(8):
+        bank = k & 1
+        for p in range(tb.ports):
+            tb.hold(p)
+            for _ in range(5):
+                tb.frame(p, 0, "awgn", float(tb.rng.uniform(1.5, 3.0)))
+            tb.release(p)
+        for p in range(tb.ports):
+            tb.wait_sent(p)
+        for s in streams(tb):
+            tb.entry(s, 0, 1 - bank, 0)
+        commit_all(tb)
+    tb.end()
+
+
+def t_sparse(tb):
+    tb.open(0)
+    load_rates(tb, 0, "sparse", ("34",))
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0)
+        tb.entry(s, 1, 0, 0, shorten=16 * tb.z, punct=True)
+        tb.entry(s, 2, 0, 0, max_iter=3)
+    commit_all(tb)
+    tb.set_ctrl(True)
+    tb.backpressure(80, 0, 0)
+    traffic(tb, 24, entries=[0, 1, 2], ebn0=(2.0, 4.0))
+    tb.end()
+
+
+def t_commit_switch(tb, commits=8):
+    """Commit every third frame, switching banks after rewriting the idle one."""
+    tb.open(0)
+    load_rates(tb, 0, "a", ("910",))
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0)
+        tb.entry(s, 1, 0, 0, shorten=64, punct=True)
+    commit_all(tb)
+    tb.set_ctrl(True)
+    tb.backpressure(70, 0, 0)
+    bank = 0
+    for k in range(commits):
+        for p in range(tb.ports):
+            tb.hold(p)
+            for _ in range(3):
+                tb.frame(p, int(tb.rng.integers(0, 2)), "awgn", 3.5)
+            tb.release(p)
+        idle = 1 - bank
+        tb.poll(COMMIT_STS, 0, 1 << (8 + idle) | 1 << (12 + idle), 20000)
+        tb.open(idle)
+        family = "b" if idle else "a"
+        rate = str(tb.rng.choice(list(RATE_NAMES)))
+        n = int(tb.rng.integers(0, 8))
+        tb.load(idle, n, codes.load_code(family, rate, tb.z))
+        for s in streams(tb):
+            tb.entry(s, 0, idle, n)
+            tb.entry(s, 1, idle, n, shorten=8 * int(tb.rng.integers(0, 2 * tb.z + 1)),
+                     punct=bool(tb.rng.integers(0, 2)))
+        for p in range(tb.ports):
+            tb.wait_sent(p)
+        commit_all(tb)
+        tb.read(CT_WSEL, 2)
+        bank = idle
+    for p in range(tb.ports):
+        tb.hold(p)
+        for _ in range(3):
+            tb.frame(p, 0, "awgn", 3.5)
+        tb.release(p)
+    tb.end()
+
+
+def t_erasure(tb):
+    """All-zero frames and saturated contradictory LLRs run to the cap and fail parity."""
+    standard_setup(tb, et=True)
+    tb.backpressure(90, 0, 0)
+    for p in range(tb.ports):
+        tb.hold(p)
+        for i in range(16):
+            tb.frame(p, int(tb.rng.integers(0, 16)), "zero" if i % 2 else "saturated")
+        tb.release(p)
+    tb.end()
+
+
+def t_throughput(tb, frames=120):
+    tb.open(0)
+    load_rates(tb, 0, "a", ("910",))
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0, max_iter=8)
+    commit_all(tb)
+    tb.set_ctrl(False)
+    tb.backpressure(100, 0, 0)
+    for p in range(tb.ports):
+        tb.hold(p)
+        for _ in range(frames):
+            tb.frame(p, 0, "awgn", 3.0)
+    for p in range(tb.ports):
+        tb.release(p)
+    tb.end()
+    for p in range(tb.ports):
+        tb.cmd(f"TPUT {p} 0")
+    for s in streams(tb):
+        tb.cmd(f"LAT {s} 400")
+    tb.cmd(f"PEAK rob_peak {ROB_OCC:x} 16 8 255")
+
+
+def t_throughput_long(tb):
+    t_throughput(tb, 2000)
+
+
+TESTS = {
+    "regs": t_regs,
+    "rates": t_rates,
+    "rates_noet": t_rates_noet,
+    "rates_gaps": t_rates_gaps,
+    "hdr_err": t_hdr_err,
+    "len_err": t_len_err,
+    "abort": t_abort,
+    "reset": t_reset,
+    "dispatch_stall": t_dispatch_stall,
+    "dispatch_stall_910": t_dispatch_stall_910,
+    "rob_peak": t_rob_peak,
+    "w3": t_w3,
+    "reload": t_reload,
+    "commit_wait": t_commit_wait,
+    "two_offsets": t_two_offsets,
+    "sparse": t_sparse,
+    "commit_switch": t_commit_switch,
+    "erasure": t_erasure,
+    "throughput": t_throughput,
+    "throughput_long": t_throughput_long,
+}
+
+
+# RUNNER
+
+def seed_of(name, build, z):
+    return zlib.crc32(f"{name}-{build}-{z}".encode()) & 0x7FFFFFFF
+
+
+def run_one(name, build, z, binary, folder, init="2"):
+    seed = seed_of(name, build, z)
+    tb = Bench(build, z, seed)
+    TESTS[name](tb)
+    tb.write_files(folder)
+    log = folder / "sim.log"
+    with open(log, "w") as out:
+        proc = subprocess.run([str(binary), f"+test={folder}", f"+seed={seed}",
+                               f"+verilator+rand+reset+{init}", f"+verilator+seed+{seed % 1000 + 1}"],
+                              stdout=out, stderr=subprocess.STDOUT, check=False)
+    text = log.read_text(errors="replace")
+    passed = proc.returncode == 0 and "TEST PASSED" in text
+    figures = [ln[len("FIGURE "):] for ln in text.splitlines() if ln.startswith("FIGURE ")]
+    errors = [ln for ln in text.splitlines() if ln.startswith("ERROR") or "%Error" in ln
+              or "Assertion failed" in ln]
+    return passed, figures, errors
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build-dir", required=True)
+    parser.add_argument("--init", default="2",
+                        help="initial state, 2 (random, the default) or 0 (zero, for diagnosis)")
+    parser.add_argument("--run", nargs="+", action="append", required=True,
+                        metavar="CONFIGS TEST",
+                        help="comma-separated configs (trx_z16, rx2_z64, ...) then tests")
+    args = parser.parse_args()
+    root = Path(args.build_dir)
+    passed = failed = 0
+    for group in args.run:
+        for config in group[0].split(","):
+            build, ztext = config.split("_z")
+            binary = root / config / "obj" / "btn_top_tb"
+            for name in group[1:]:
+                start = time.time()
+                folder = root / config / "tests" / name
+                if not binary.exists():
+                    ok, figures, errors = False, [], [f"no simulator binary {binary}"]
+                else:
+                    try:
+                        ok, figures, errors = run_one(name, build, int(ztext), binary, folder,
+                                                            args.init)
+                    except Exception as exc:  # a test that cannot be generated fails
+                        ok, figures, errors = False, [], [f"generation failed: {exc!r}"]
+                passed += ok
+                failed += not ok
+                print(f"{'PASS' if ok else 'FAIL'} {config} {name} ({time.time() - start:.0f} s)")
+                for line in figures:
+                    print(f"    {line}")
+                for line in errors[:6]:
+                    print(f"    {line}")
+                sys.stdout.flush()
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
