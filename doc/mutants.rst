@@ -1,0 +1,137 @@
+Mutation testing
+================
+
+We check the unit tests by planting one-line faults in the RTL and running
+each against the test that should catch it. The faults are deliberate test
+bugs. Each one is written into a copy of the tree under the build folder,
+and the design never carries a switch for them.
+
+The faults are kept in ``dv/mutants/table.csv``, one row each, and
+``dv/mutants/mutate.py`` draws, applies and runs them. The table is
+committed before its rows are first run. A row leaves the table only when
+its line is gone from the RTL or the fault does not build, and a later draw
+only adds rows.
+
+Table
+-----
+
+=========  ================================================================
+Column     Content
+=========  ================================================================
+id         Row number, never reused.
+unit       Unit of the file (``core`` for ``btn_core_app.sv``).
+file       RTL file, relative to the repository.
+line       Line number when the row was drawn.
+kind       ``control`` or ``data``, by the rule below.
+operator   Name of the fault operator.
+old        The line as drawn, without indentation.
+new        The line with the fault.
+test       The test that must fail, as ``suite:config:names``.
+ci         ``yes`` once the unit's own tests pass, so CI runs the row.
+waiver     Reason the row may survive, empty for every other row.
+=========  ================================================================
+
+A test is ``core:z16_s4:all`` (every set of the core testbench, built at
+Z = 16 with four slots), ``core:z16_s2:limit+reset`` (named sets),
+``top:trx_z16:rates`` (top-level tests, joined by ``+``) or ``eqy:Z=4``
+(an equivalence proof at the given parameters, see below).
+
+Drawing
+-------
+
+``mutate.py draw --seed S --count N --ci UNITS`` appends N rows, half of
+them control logic. The candidate lines come from every ``rtl/btn_*.sv``
+except the packages, the RAM wrappers and the build tops ``btn_trx`` and
+``btn_rx2``. A candidate line holds logic: it is not blank, a comment, a
+declaration, a loop header, the reset test ``if (!i_rst_n)``, a tie-off to a
+constant or part of the assertion section at the end of the module, and it
+reads at least one signal.
+
+A statement is control logic when it is an ``if`` or ``case`` condition, or
+when the signal or port that it assigns has one of the control words of
+``mutate.py`` in its name (valid, ready, last, state, count, ptr, err and
+others). Every other statement is datapath, and each line of a statement
+takes its kind.
+
+The control lines and the datapath lines are each put through ``shuf -n``
+with a byte stream made from the seed, so a seed and an unchanged RTL give
+the same draw. Lines already in the table are left out of a later draw.
+
+Each drawn line gets the first operator of this list that matches it, on its
+first match. Matches inside a range select or inside a group of constants
+only are passed over, because they change elaboration rather than logic.
+
+============  ==================
+Operator      Fault
+============  ==================
+eq_to_ne      ``==`` to ``!=``
+ne_to_eq      ``!=`` to ``==``
+and_to_or     ``&&`` to ``||``
+or_to_and     ``||`` to ``&&``
+lt_to_le      ``<`` to ``<=``
+gt_to_ge      ``>`` to ``>=``
+ge_to_gt      ``>=`` to ``>``
+add_to_sub    ``+`` to ``-``
+sub_to_add    ``-`` to ``+``
+drop_not      ``!x`` to ``x``
+drop_invert   ``~x`` to ``x``
+bitand_to_or  ``&`` to ``|``
+bitor_to_and  ``|`` to ``&``
+xor_to_xnor   ``^`` to ``~^``
+one_to_zero   ``1'b1`` to ``1'b0``
+zero_to_one   ``1'b0`` to ``1'b1``
+============  ==================
+
+``mutate.py lines`` lists every candidate with its kind and fault.
+
+Running
+-------
+
+``make mutants`` runs the rows with ``ci`` set to ``yes``, four at a time,
+and ``make mutants-all`` runs every row. The output goes under
+``build/mutants``. Each row gets its own copy of the tree with the fault
+written in, builds its test there through the suite's own makefile and runs
+it with a wall-clock limit. Every suite and configuration that the rows use
+is also built and run once on the unchanged tree. A failure counts as a kill
+only where that baseline passes.
+
+==========  ===========================================================
+Verdict     Meaning
+==========  ===========================================================
+killed      The test failed, including by its cycle watchdog or an
+            assertion.
+survived    The test passed with the fault in place.
+equivalent  eqy proved the faulty module equal to the original.
+unproved    eqy did not prove it.
+gone        The old text is no longer in the file. A line that only
+            moved is found by its text and still runs.
+nobuild     The fault does not build.
+timeout     The build or the run went past its wall-clock limit.
+baseline    The test fails on the unchanged tree too.
+==========  ===========================================================
+
+The target passes only when every row selected is killed or equivalent,
+except for waived rows, and it passes with nothing run while no unit has
+joined CI. A row that is gone or does not build must leave the
+table, and a time-out or a failing baseline fails the target, because the
+row was not run. No more than two rows may carry a waiver.
+
+A core row costs one build of the core testbench (70 s to 90 s with four
+rows building at once) and a few seconds of simulation. A top-level row costs
+a build of the whole TRX top at Z = 16, which took about seven minutes in the
+same conditions, so the top-level rows will dominate the time once they join
+CI.
+
+Survivors
+---------
+
+A surviving fault gets a new test, and its ``test`` column then names that
+test. A fault that cannot change behaviour is proved equivalent instead, by
+setting its test to ``eqy:`` and the parameters of the proof. The proof
+compares the mutated module with the original through their matched
+registers, so it holds for the given parameters only and must be repeated
+for every parameter value that a shipped build uses. What remains, two rows
+at most, is waived with a reason in the ``waiver`` column.
+
+A unit's rows join CI, in the landing where the unit's own tests first pass,
+with ``mutate.py join UNIT``.
