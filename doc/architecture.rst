@@ -96,6 +96,27 @@ columns 16b to 16b + 15 in the layout of the load bus. The status
 (``core_status_t``) is valid on beat 2. There is no backpressure. The ROB
 starts the same core again only after its last beat.
 
+The core built here sends its first beat three cycles after the start and
+unloads its lowest-numbered finished slot. The flipped-bit count is valid on
+beat 2 only, because its sum finishes one cycle after the last read. The
+other status fields hold on all three beats.
+
+Core pipeline
+-------------
+
+Slot s owns the cycles in which its layer is at P1 in phase s, so its P0 and
+P4 share a cycle and the rotation record written at P4 is bypassed into P0.
+The check-message banks are read at P0 and written at P3, three phases apart,
+so the read and the write always fall in banks of opposite slot parity. Q and
+the old hard decisions are carried from P1 to P4 instead of re-reading the APP
+registers. The iteration limit is read in the P4 cycle of an iteration's last
+layer. From load end to done a frame takes 4M times its iterations plus 2 to 5
+cycles.
+
+Lane selection places the k-th block of a row, in column c, on lane
+max(k, c - 8). Every lane then chooses among nine columns and every column
+returns from nine lanes, for any row of up to 32 blocks.
+
 Bank references and commits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -1,0 +1,712 @@
+// Layered offset min-sum decoder core with four interleaved frame slots.
+module btn_core
+  import btn_pkg::*;
+#(
+    parameter int Z = 64,
+    parameter int SLOTS = 4,
+    localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1
+) (
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+
+    // LOAD BUS
+    input  logic                                 i_load_valid,
+    input  logic [SLOT_W-1:0]                    i_load_slot,
+    input  logic [1:0]                           i_load_beat,
+    input  logic [COLS_PER_BEAT*Z*LLR_W-1:0]     i_load_llr,
+    input  row_t [ROWS_PER_BEAT-1:0]             i_load_rows,
+    input  core_frame_t                          i_load_frame,
+    output logic [SLOTS-1:0]                     o_slot_free,
+
+    // ITERATION LIMIT PER STREAM
+    input  logic [NUM_STREAMS-1:0][ITER_W-1:0]   i_limit,
+
+    // UNLOAD BUS
+    output logic                                 o_done,
+    input  logic                                 i_unload_start,
+    output logic                                 o_unload_valid,
+    output logic [1:0]                           o_unload_beat,
+    output logic [COLS_PER_BEAT*Z-1:0]           o_unload_data,
+    output core_status_t                         o_unload_status
+);
+
+  import btn_core_pkg::*;
+
+  localparam int ZW = $clog2(Z);
+  localparam int BANKS = 2;
+  localparam int BANK_DEPTH = (SLOTS / BANKS) * MAX_ROWS;
+  localparam int BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam int MSG_BITS = $bits(cnu_msg_t) * Z;
+
+  typedef logic [LANES-1:0][CHOICES-1:0] lane_select_t;
+  typedef logic [NUM_COLS-1:0][ZW-1:0] col_shift_t;
+  typedef logic [LANES-1:0][Z-1:0][APP_W-1:0] lane_app_t;
+  typedef logic [LANES-1:0][Z-1:0] lane_bits_t;
+
+  // ARITHMETIC
+  function automatic logic [APP_W-1:0] saturate(input logic signed [APP_W:0] value);
+    if (value > (APP_W + 1)'(APP_MAX)) begin
+      return APP_W'(APP_MAX);
+    end else if (value < -(APP_W + 1)'(APP_MAX)) begin
+      return APP_W'(-APP_MAX);
+    end
+    return value[APP_W-1:0];
+  endfunction
+
+  function automatic logic signed [APP_W:0] message_value(input cnu_msg_t message,
+                                                          input logic [LANE_W-1:0] lane);
+    logic [MSG_MAG_W-1:0] magnitude;
+    magnitude = (message.index == lane) ? message.min2 : message.min1;
+    return message.signs[lane] ? -(APP_W + 1)'(magnitude) : (APP_W + 1)'(magnitude);
+  endfunction
+
+  function automatic logic [BANK_ADDR_W-1:0] bank_address(input logic [SLOT_W-1:0] slot,
+                                                          input logic [LAYER_W-1:0] layer);
+    logic upper;
+    upper = (SLOTS > BANKS) && slot[SLOT_W-1];
+    return upper ? BANK_ADDR_W'(layer) + BANK_ADDR_W'(MAX_ROWS) : BANK_ADDR_W'(layer);
+  endfunction
+
+  // PHASE
+  // Slot s owns the cycles with phase s at P1, so P0 and P4 of a slot share a cycle.
+  logic [PHASE_W-1:0] phase_r;
+  logic [PHASE_W-1:0] p0_phase;
+  logic               p0_exists;
+  logic [ SLOT_W-1:0] p0_slot;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= '0;
+    end else begin
+      phase_r <= phase_r + 1'b1;
+    end
+  end
+
+  assign p0_phase  = phase_r + 1'b1;
+  assign p0_exists = int'(p0_phase) < SLOTS;
+  assign p0_slot   = SLOT_W'(p0_phase);
+
+  // SLOT STATE
+  slot_state_e  [  SLOTS-1:0]                              state_r;
+  slot_state_e  [  SLOTS-1:0]                              state_nxt;
+  core_frame_t  [  SLOTS-1:0]                              frame_r;
+  row_t         [  SLOTS-1:0][MAX_ROWS-1:0]                rows_r;
+  logic         [  SLOTS-1:0][ LAYER_W-1:0]                layer_r;  // next layer at P0
+  logic         [  SLOTS-1:0][ LAYER_W-1:0]                layer_nxt;
+  logic         [  SLOTS-1:0][ LAYER_W-1:0]                row_r;  // its row
+  logic         [  SLOTS-1:0][ LAYER_W-1:0]                row_nxt;
+  logic         [  SLOTS-1:0]                              first_r;  // P0 in the first iteration
+  logic         [  SLOTS-1:0]                              first_nxt;
+  logic         [  SLOTS-1:0][  ITER_W-1:0]                iter_r;  // iterations finished
+  logic         [  SLOTS-1:0][  ITER_W-1:0]                iter_nxt;
+  logic         [  SLOTS-1:0]                              fail_r;  // current iteration not clean
+  logic         [  SLOTS-1:0]                              fail_nxt;
+  logic         [  SLOTS-1:0]                              clean_r;
+  logic         [  SLOTS-1:0]                              clean_nxt;
+  logic         [  SLOTS-1:0]                              cut_r;
+  logic         [  SLOTS-1:0]                              cut_nxt;
+
+  // PIPELINE REGISTERS
+  logic                                                    p1_valid_r;
+  logic         [ SLOT_W-1:0]                              p1_slot_r;
+  logic         [LAYER_W-1:0]                              p1_layer_r;
+  logic                                                    p1_first_r;
+  logic                                                    p1_last_r;
+  lane_select_t                                            p1_select_r;
+  logic         [  LANES-1:0]                              p1_lanes_r;
+  logic         [  LANES-1:0][      ZW-1:0]                p1_rotate_r;
+  col_mask_t                                               p1_cols_r;
+  col_shift_t                                              p1_shift_r;
+
+  logic                                                    p2_valid_r;
+  logic         [ SLOT_W-1:0]                              p2_slot_r;
+  logic         [LAYER_W-1:0]                              p2_layer_r;
+  logic                                                    p2_last_r;
+  lane_select_t                                            p2_select_r;
+  logic         [  LANES-1:0]                              p2_lanes_r;
+  col_mask_t                                               p2_cols_r;
+  col_shift_t                                              p2_shift_r;
+  lane_app_t                                               p2_q_r;
+  lane_bits_t                                              p2_hard_r;
+  logic         [  LANES-1:0][       Z-1:0][MSG_MAG_W-1:0] p2_mag_r;
+  logic         [      Z-1:0]                              p2_fail_r;
+
+  logic                                                    p3_valid_r;
+  logic         [ SLOT_W-1:0]                              p3_slot_r;
+  logic         [LAYER_W-1:0]                              p3_layer_r;
+  logic                                                    p3_last_r;
+  lane_select_t                                            p3_select_r;
+  logic         [  LANES-1:0]                              p3_lanes_r;
+  col_mask_t                                               p3_cols_r;
+  col_shift_t                                              p3_shift_r;
+  lane_app_t                                               p3_q_r;
+  lane_bits_t                                              p3_hard_r;
+  logic                                                    p3_fail_r;
+
+  logic                                                    p4_valid_r;
+  logic         [ SLOT_W-1:0]                              p4_slot_r;
+  logic                                                    p4_last_r;
+  lane_select_t                                            p4_select_r;
+  logic         [  LANES-1:0]                              p4_lanes_r;
+  col_mask_t                                               p4_cols_r;
+  col_shift_t                                              p4_shift_r;
+  lane_app_t                                               p4_q_r;
+  lane_bits_t                                              p4_hard_r;
+  logic                                                    p4_fail_r;
+  cnu_msg_t     [      Z-1:0]                              p4_msg_r;
+
+  // LOAD
+  logic                                                    load_first;
+  logic                                                    load_last;
+
+  assign load_first = i_load_valid && i_load_beat == 2'd0;
+  assign load_last  = i_load_valid && i_load_beat == 2'(LOAD_BEATS - 1);
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (load_first && i_load_slot == SLOT_W'(slot)) begin
+        frame_r[slot] <= i_load_frame;
+      end
+      for (int row = 0; row < MAX_ROWS; row++) begin
+        if (i_load_valid && i_load_slot == SLOT_W'(slot)
+            && row / ROWS_PER_BEAT == int'(i_load_beat)) begin
+          rows_r[slot][row] <= i_load_rows[row%ROWS_PER_BEAT];
+        end
+      end
+    end
+  end
+
+  // P0: ROW, LANE MAP AND ROTATION
+  logic                             p0_go;
+  logic                             p0_last;
+  row_t                             p0_row;
+  col_shift_t                       p0_shift;
+  col_shift_t                       p0_stored_record;
+  col_shift_t                       p0_record;
+  lane_select_t                     p0_select;
+  logic         [LANES-1:0]         p0_lanes;
+  logic         [LANES-1:0][ZW-1:0] p0_rotate;
+
+  always_comb begin
+    p0_go   = p0_exists && state_r[p0_slot] == SLOT_RUN;
+    p0_last = layer_r[p0_slot] == LAYER_W'(frame_r[p0_slot].rows - 1'b1);
+    p0_row  = rows_r[p0_slot][row_r[p0_slot]];
+    for (int col = 0; col < NUM_COLS; col++) begin
+      p0_shift[col]  = p0_row.shift[col][ZW-1:0];
+
+      // P4 of the same slot writes this record in this cycle
+      p0_record[col] = (p4_valid_r && p4_cols_r[col]) ? p4_shift_r[col] : p0_stored_record[col];
+    end
+  end
+
+  btn_core_map #(
+      .Z(Z)
+  ) u_map (
+      .i_mask  (p0_row.mask),
+      .i_shift (p0_shift),
+      .i_record(p0_record),
+      .o_select(p0_select),
+      .o_lanes (p0_lanes),
+      .o_rotate(p0_rotate)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p1_valid_r <= 1'b0;
+    end else begin
+      p1_valid_r <= p0_go;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p0_go) begin
+      p1_slot_r   <= p0_slot;
+      p1_layer_r  <= layer_r[p0_slot];
+      p1_first_r  <= first_r[p0_slot];
+      p1_last_r   <= p0_last;
+      p1_select_r <= p0_select;
+      p1_lanes_r  <= p0_lanes;
+      p1_rotate_r <= p0_rotate;
+      p1_cols_r   <= p0_row.mask;
+      p1_shift_r  <= p0_shift;
+    end
+  end
+
+  // CHECK-MESSAGE BANKS
+  // Reads at P0 and writes at P3 are three phases apart, so they always use
+  // banks of opposite slot parity. The enables are held low in reset, because
+  // the slot state is not yet defined in the first reset cycle.
+  logic     [BANKS-1:0]                  bank_read;
+  logic     [BANKS-1:0]                  bank_write;
+  logic     [BANKS-1:0]                  bank_en;
+  logic     [BANKS-1:0][BANK_ADDR_W-1:0] bank_addr;
+  logic     [BANKS-1:0][   MSG_BITS-1:0] bank_rdata;
+  logic                                  cnu_valid;
+  cnu_msg_t [    Z-1:0]                  cnu_msg;
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      bank_read[bank] = i_rst_n && p0_go && !first_r[p0_slot] && p0_slot[0] == bank[0];
+      bank_write[bank] = i_rst_n && cnu_valid && p3_slot_r[0] == bank[0];
+      bank_en[bank] = bank_read[bank] || bank_write[bank];
+      bank_addr[bank] = bank_write[bank] ? bank_address(p3_slot_r, p3_layer_r) :
+          bank_address(p0_slot, layer_r[p0_slot]);
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    btn_ram_1p #(
+        .WIDTH(MSG_BITS),
+        .DEPTH(BANK_DEPTH)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (bank_en[bank]),
+        .i_we   (bank_write[bank]),
+        .i_addr (bank_addr[bank]),
+        .i_wdata(cnu_msg),
+        .o_rdata(bank_rdata[bank])
+    );
+  end
+
+  // APP REGISTERS
+  logic      [       SLOT_W-1:0]        unload_slot;
+  logic      [              1:0]        unload_read_beat;
+  logic      [COLS_PER_BEAT-1:0][Z-1:0] unload_hard;
+  logic      [COLS_PER_BEAT-1:0][Z-1:0] unload_channel;
+  lane_app_t                            p1_app;
+  lane_app_t                            p4_app;
+
+  btn_core_app #(
+      .Z    (Z),
+      .SLOTS(SLOTS)
+  ) u_app (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_load_en       (i_load_valid),
+      .i_load_slot     (i_load_slot),
+      .i_load_beat     (i_load_beat),
+      .i_load_llr      (i_load_llr),
+      .i_record_slot   (p0_slot),
+      .o_record        (p0_stored_record),
+      .i_read_slot     (p1_slot_r),
+      .i_read_select   (p1_select_r),
+      .i_read_rotate   (p1_rotate_r),
+      .o_read_app      (p1_app),
+      .i_write_en      (p4_valid_r),
+      .i_write_slot    (p4_slot_r),
+      .i_write_select  (p4_select_r),
+      .i_write_cols    (p4_cols_r),
+      .i_write_shift   (p4_shift_r),
+      .i_write_app     (p4_app),
+      .i_unload_slot   (unload_slot),
+      .i_unload_beat   (unload_read_beat),
+      .o_unload_hard   (unload_hard),
+      .o_unload_channel(unload_channel)
+  );
+
+  // P1: SUBTRACT OLD MESSAGE
+  // The old message is forced to 0 in the first iteration, because the bank
+  // still holds the previous frame's messages.
+  logic                                         p1_live;
+  cnu_msg_t   [    Z-1:0]                       p1_old_msg;
+  lane_app_t                                    p1_q;
+  lane_bits_t                                   p1_hard;
+  lane_bits_t                                   p1_zero;
+  logic       [LANES-1:0][Z-1:0][MSG_MAG_W-1:0] p1_mag;
+  logic       [    Z-1:0]                       p1_fail;
+
+  always_comb begin
+    p1_live    = p1_valid_r && state_r[p1_slot_r] == SLOT_RUN;
+    p1_old_msg = bank_rdata[p1_slot_r[0]];
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int check = 0; check < Z; check++) begin
+        logic signed [  APP_W:0] app;
+        logic signed [  APP_W:0] old_value;
+        logic        [APP_W-1:0] magnitude;
+
+        app = (APP_W + 1)'(signed'(p1_app[lane][check]));
+        old_value = p1_first_r ? '0 : message_value(p1_old_msg[check], LANE_W'(lane));
+        p1_q[lane][check] = saturate(app - old_value);
+
+        magnitude = p1_q[lane][check][APP_W-1] ? -p1_q[lane][check] : p1_q[lane][check];
+        p1_mag[lane][check] = (magnitude > APP_W'(MAG_MAX)) ? MSG_MAG_W'(MAG_MAX)
+                                                            : magnitude[MSG_MAG_W-1:0];
+        p1_hard[lane][check] = p1_app[lane][check][APP_W-1];
+        p1_zero[lane][check] = p1_app[lane][check] == '0;
+      end
+    end
+
+    // syndrome check with erasures
+    for (int check = 0; check < Z; check++) begin
+      logic parity;
+      logic erased;
+      parity = 1'b0;
+      erased = 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        parity ^= p1_lanes_r[lane] && p1_hard[lane][check];
+        erased |= p1_lanes_r[lane] && p1_zero[lane][check];
+      end
+      p1_fail[check] = parity || erased;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p2_valid_r <= 1'b0;
+    end else begin
+      p2_valid_r <= p1_live;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p1_live) begin
+      p2_slot_r   <= p1_slot_r;
+      p2_layer_r  <= p1_layer_r;
+      p2_last_r   <= p1_last_r;
+      p2_select_r <= p1_select_r;
+      p2_lanes_r  <= p1_lanes_r;
+      p2_cols_r   <= p1_cols_r;
+      p2_shift_r  <= p1_shift_r;
+      p2_q_r      <= p1_q;
+      p2_hard_r   <= p1_hard;
+      p2_mag_r    <= p1_mag;
+      p2_fail_r   <= p1_fail;
+    end
+  end
+
+  // P2 AND P3: CHECK NODES
+  logic [Z-1:0][LANES-1:0][MSG_MAG_W-1:0] cnu_mag;
+  logic [Z-1:0][LANES-1:0]                cnu_sign;
+
+  always_comb begin
+    for (int check = 0; check < Z; check++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        cnu_mag[check][lane]  = p2_mag_r[lane][check];
+        cnu_sign[check][lane] = p2_q_r[lane][check][APP_W-1];
+      end
+    end
+  end
+
+  btn_cnu #(
+      .Z(Z)
+  ) u_cnu (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (p2_valid_r),
+      .i_mask  (p2_lanes_r),
+      .i_offset(frame_r[p2_slot_r].offset),
+      .i_mag   (cnu_mag),
+      .i_sign  (cnu_sign),
+      .o_valid (cnu_valid),
+      .o_msg   (cnu_msg)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p3_valid_r <= 1'b0;
+    end else begin
+      p3_valid_r <= p2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p2_valid_r) begin
+      p3_slot_r   <= p2_slot_r;
+      p3_layer_r  <= p2_layer_r;
+      p3_last_r   <= p2_last_r;
+      p3_select_r <= p2_select_r;
+      p3_lanes_r  <= p2_lanes_r;
+      p3_cols_r   <= p2_cols_r;
+      p3_shift_r  <= p2_shift_r;
+      p3_q_r      <= p2_q_r;
+      p3_hard_r   <= p2_hard_r;
+      p3_fail_r   <= |p2_fail_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p4_valid_r <= 1'b0;
+    end else begin
+      p4_valid_r <= p3_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p3_valid_r) begin
+      p4_slot_r   <= p3_slot_r;
+      p4_last_r   <= p3_last_r;
+      p4_select_r <= p3_select_r;
+      p4_lanes_r  <= p3_lanes_r;
+      p4_cols_r   <= p3_cols_r;
+      p4_shift_r  <= p3_shift_r;
+      p4_q_r      <= p3_q_r;
+      p4_hard_r   <= p3_hard_r;
+      p4_fail_r   <= p3_fail_r;
+      p4_msg_r    <= cnu_msg;
+    end
+  end
+
+  // P4: NEW APP AND FLIPS
+  logic p4_flip;
+
+  always_comb begin
+    p4_flip = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int check = 0; check < Z; check++) begin
+        logic signed [APP_W:0] sum;
+        sum = (APP_W + 1)'(signed'(p4_q_r[lane][check])) +
+            message_value(p4_msg_r[check], LANE_W'(lane));
+        p4_app[lane][check] = saturate(sum);
+        p4_flip |= p4_lanes_r[lane] && (p4_app[lane][check][APP_W-1] != p4_hard_r[lane][check]);
+      end
+    end
+  end
+
+  // ITERATION BOUNDARY
+  // The limit is sampled in the P4 cycle of the iteration's last layer.
+  logic              p4_not_clean;
+  logic [ITER_W-1:0] p4_iter;
+  logic [ITER_W-1:0] p4_cap;
+  logic              p4_stop;
+
+  always_comb begin
+    logic [ITER_W-1:0] limit;
+    logic [ITER_W-1:0] max_iter;
+
+    max_iter = frame_r[p4_slot_r].max_iter;
+    limit = i_limit[frame_r[p4_slot_r].stream];
+    if (limit < ITER_W'(2)) begin
+      limit = ITER_W'(2);
+    end
+    p4_cap = (max_iter < limit) ? max_iter : limit;
+    p4_not_clean = fail_r[p4_slot_r] || p4_fail_r || p4_flip;
+    p4_iter = iter_r[p4_slot_r] + 1'b1;
+    p4_stop = p4_last_r && ((frame_r[p4_slot_r].early_term && !p4_not_clean) || p4_iter >= p4_cap);
+  end
+
+  // UNLOAD
+  logic         [ SLOTS-1:0] done_slots;
+  logic         [SLOT_W-1:0] pick_slot;
+  logic                      unload_busy;
+  logic                      unload_release;
+  core_status_t              pick_status;
+
+  always_comb begin
+    pick_slot = '0;
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      done_slots[slot] = state_r[slot] == SLOT_DONE;
+      if (done_slots[slot]) begin
+        pick_slot = SLOT_W'(slot);
+      end
+    end
+    pick_status.iterations = iter_r[pick_slot];
+    pick_status.parity_ok  = clean_r[pick_slot];
+    pick_status.flips      = '0;
+    pick_status.gov_cut    = cut_r[pick_slot];
+    pick_status.tag        = frame_r[pick_slot].tag;
+  end
+
+  assign o_done = |done_slots;
+
+  btn_core_unload #(
+      .Z    (Z),
+      .SLOTS(SLOTS)
+  ) u_unload (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (i_unload_start),
+      .i_start_slot   (pick_slot),
+      .i_start_rows   (frame_r[pick_slot].rows),
+      .i_start_shorten(frame_r[pick_slot].shorten),
+      .i_start_punct  (frame_r[pick_slot].punct),
+      .i_start_status (pick_status),
+      .o_read_slot    (unload_slot),
+      .o_read_beat    (unload_read_beat),
+      .i_hard         (unload_hard),
+      .i_channel      (unload_channel),
+      .o_busy         (unload_busy),
+      .o_release      (unload_release),
+      .o_unload_valid (o_unload_valid),
+      .o_unload_beat  (o_unload_beat),
+      .o_unload_data  (o_unload_data),
+      .o_unload_status(o_unload_status)
+  );
+
+  // SLOT CONTROL
+  always_comb begin
+    state_nxt = state_r;
+    layer_nxt = layer_r;
+    row_nxt   = row_r;
+    first_nxt = first_r;
+    iter_nxt  = iter_r;
+    fail_nxt  = fail_r;
+    clean_nxt = clean_r;
+    cut_nxt   = cut_r;
+
+    // load
+    if (load_first) begin
+      state_nxt[i_load_slot] = SLOT_LOAD;
+    end
+    if (load_last) begin
+      state_nxt[i_load_slot] = SLOT_RUN;
+      layer_nxt[i_load_slot] = '0;
+      row_nxt[i_load_slot]   = frame_r[i_load_slot].order[0];
+      first_nxt[i_load_slot] = 1'b1;
+      iter_nxt[i_load_slot]  = '0;
+      fail_nxt[i_load_slot]  = 1'b0;
+    end
+
+    // layer issue at P0
+    if (p0_go) begin
+      layer_nxt[p0_slot] = p0_last ? '0 : layer_r[p0_slot] + 1'b1;
+      row_nxt[p0_slot]   = frame_r[p0_slot].order[layer_nxt[p0_slot]];
+      first_nxt[p0_slot] = first_r[p0_slot] && !p0_last;
+    end
+
+    // layer end at P4
+    if (p4_valid_r) begin
+      fail_nxt[p4_slot_r] = p4_not_clean && !p4_last_r;
+      if (p4_last_r) begin
+        iter_nxt[p4_slot_r] = p4_iter;
+      end
+      if (p4_stop) begin
+        state_nxt[p4_slot_r] = SLOT_DONE;
+        clean_nxt[p4_slot_r] = !p4_not_clean;
+        cut_nxt[p4_slot_r]   = p4_not_clean && p4_iter < frame_r[p4_slot_r].max_iter;
+      end
+    end
+
+    // unload
+    if (i_unload_start) begin
+      state_nxt[pick_slot] = SLOT_UNLOAD;
+    end
+    if (unload_release) begin
+      state_nxt[unload_slot] = SLOT_FREE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        state_r[slot] <= SLOT_FREE;
+      end
+      layer_r <= '0;
+      row_r   <= '0;
+      first_r <= '0;
+      iter_r  <= '0;
+      fail_r  <= '0;
+      clean_r <= '0;
+      cut_r   <= '0;
+    end else begin
+      state_r <= state_nxt;
+      layer_r <= layer_nxt;
+      row_r   <= row_nxt;
+      first_r <= first_nxt;
+      iter_r  <= iter_nxt;
+      fail_r  <= fail_nxt;
+      clean_r <= clean_nxt;
+      cut_r   <= cut_nxt;
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      o_slot_free[slot] = state_r[slot] == SLOT_FREE;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  if (SLOTS != 2 && SLOTS != 4) begin : g_slots_check
+    $error("btn_core supports SLOTS of 2 or 4");
+  end
+
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // load handshake
+  a_load_slot_range :
+  assert property (i_load_valid |-> int'(i_load_slot) < SLOTS);
+
+  a_load_to_free_slot :
+  assert property (load_first |-> state_r[i_load_slot] == SLOT_FREE);
+
+  a_load_beat_order :
+  assert property ((i_load_valid && i_load_beat != 2'(LOAD_BEATS - 1)) |=>
+                   (i_load_valid && i_load_beat == $past(
+      i_load_beat
+  ) + 2'd1 && i_load_slot == $past(
+      i_load_slot
+  ) && i_load_frame == $past(
+      i_load_frame
+  )));
+
+  a_load_continues :
+  assert property ((i_load_valid && i_load_beat != 2'd0) |-> state_r[i_load_slot] == SLOT_LOAD);
+
+  a_load_frame_legal :
+  assert property (load_first |-> (i_load_frame.rows >= ROWS_W'(MIN_ROWS)
+                                   && i_load_frame.rows <= ROWS_W'(MAX_ROWS)
+                                   && i_load_frame.max_iter != '0));
+
+  for (genvar position = 0; position < ROWS_PER_BEAT; position++) begin : g_row_assert
+    a_row_blocks :
+    assert property ((i_load_valid
+                      && int'(i_load_beat) * ROWS_PER_BEAT + position < int'(i_load_frame.rows))
+                     |-> $countones(
+        i_load_rows[position].mask
+    ) <= LANES);
+  end
+
+  a_order_range :
+  assert property ((p0_go) |-> (row_r[p0_slot] < LAYER_W'(frame_r[p0_slot].rows)));
+
+  // unload handshake
+  a_unload_start_done :
+  assert property (i_unload_start |-> (o_done && !unload_busy));
+
+  a_unload_one_slot :
+  assert property (o_unload_valid |-> state_r[unload_slot] == SLOT_UNLOAD);
+
+  // pipeline spacing
+  a_writeback_before_read :
+  assert property (p1_live |-> ##3 (p4_valid_r && p4_slot_r == $past(p1_slot_r, 3)));
+
+  a_no_read_at_writeback :
+  assert property (p4_valid_r |-> !(p1_valid_r && p1_slot_r == p4_slot_r));
+
+  a_record_bypass_slot :
+  assert property ((p4_valid_r && p0_go) |-> p4_slot_r == p0_slot);
+
+  a_cnu_aligned :
+  assert property (cnu_valid == p3_valid_r);
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_assert
+    a_bank_one_access :
+    assert property (!(bank_read[bank] && bank_write[bank]));
+  end
+
+  // completion bound from load end to done
+  int unsigned run_cycles[SLOTS];
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (load_last && i_load_slot == SLOT_W'(slot)) begin
+        run_cycles[slot] <= 1;
+      end else if (state_r[slot] == SLOT_RUN) begin
+        run_cycles[slot] <= run_cycles[slot] + 1;
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_assert
+    a_done_bound :
+    assert property (state_r[slot] == SLOT_RUN |->
+                     run_cycles[slot] < 4 * int'(frame_r[slot].rows)
+                                        * int'(frame_r[slot].max_iter) + 8);
+  end
+`endif
+
+endmodule
