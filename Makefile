@@ -1,0 +1,123 @@
+BUILD_DIR ?= build
+RTL_DIR := rtl
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+
+export TMPDIR ?= /tmp
+export PYTHONPYCACHEPREFIX := $(abspath $(BUILD_DIR))/pycache
+
+# LINT
+# Every shipped build at the product size and at the layout size.
+BUILDS := trx rx2
+LINT_Z := 64 16
+LINT_RUNS := $(foreach build,$(BUILDS),$(foreach z,$(LINT_Z),$(build).$(z)))
+LINT_WAIVERS := $(RTL_DIR)/lint/btn.vlt
+
+# Slang adds its extra checks and its driver analysis. Unused signals are left
+# to Verilator, whose waivers name each one. Casts to a named width are house
+# style even where the type already matches, so useless-cast is off. Each build
+# reads only part of the shared package, and the encoder's table port and (in
+# RX2) the top's encoder ports are open because the encoder is not built yet.
+# Assertions that hold for one build only have a constant antecedent in the
+# other, so seq-no-match is off.
+SLANG_FLAGS := -Wextra -Wunassigned-variable -Wundriven-port -Wno-useless-cast \
+  -Wno-seq-no-match \
+  -Wno-unused-package-parameter -Wno-unused-package-subroutine \
+  -Wno-empty-output-connection
+
+# ELAB
+# A flat read of a whole build with eight cores at Z = 16 ran out of memory
+# (over 8 GB after nine minutes), so the check is split. Each build is read at
+# Z = 64 with eight cores as black boxes and at Z = 4 with two real cores, and
+# the core is read on its own at Z = 16 (about two minutes). Each entry is
+# top.Z.cores, where a top of core means btn_core alone. read_slang ties an
+# undriven variable to x, which check does not report, so slang's own driver
+# analysis runs first.
+ELAB_RUNS := trx.64.8 rx2.64.8 trx.4.2 rx2.4.2 core.16.1
+
+.PHONY: all ci lint elab test model synth clean
+
+all: ci
+
+ci: lint test elab
+
+lint: $(addprefix lint-verilator-,$(LINT_RUNS)) $(addprefix lint-slang-,$(LINT_RUNS))
+	@echo "lint: $(words $(LINT_RUNS)) builds clean in Verilator and slang"
+
+lint-verilator-%:
+	$(VERILATOR) -Wall --lint-only $(LINT_WAIVERS) \
+	  -F $(RTL_DIR)/btn_$(basename $*).f --top-module btn_$(basename $*) \
+	  -GZ=$(subst .,,$(suffix $*))
+
+lint-slang-%:
+	$(SLANG) -q --error-limit=20 $(SLANG_FLAGS) -Werror \
+	  -F $(RTL_DIR)/btn_$(basename $*).f --top btn_$(basename $*) \
+	  -GZ=$(subst .,,$(suffix $*))
+
+elab: $(addprefix elab-,$(ELAB_RUNS))
+	@echo "elab: $(words $(ELAB_RUNS)) reads without latches, loops or driver faults"
+
+elab_top = btn_$(word 1,$(subst ., ,$*))
+elab_z = $(word 2,$(subst ., ,$*))
+elab_cores = $(word 3,$(subst ., ,$*))
+elab_params = -GZ=$(elab_z) $(if $(filter btn_core,$(elab_top)),,-GNUM_CORES=$(elab_cores))
+elab_boxes = $(if $(filter 64,$(elab_z)),$(if $(filter btn_core,$(elab_top)),,--blackboxed-module btn_core))
+
+elab_script = read_slang -D SYNTHESIS -F $(RTL_DIR)/$(elab_top).f --top $(elab_top) \
+  $(elab_params) $(elab_boxes) --unroll-limit=1000000; \
+  hierarchy -check -top $(elab_top); \
+  proc; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; \
+  flatten; \
+  check -assert
+
+elab-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	$(SLANG) -q -Wnone -Wunassigned-variable -Wundriven-port -Werror \
+	  -F $(RTL_DIR)/$(elab_top).f --top $(elab_top) $(elab_params)
+	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p '$(elab_script)'
+
+# MUTANTS
+# Outside ci for now. Included ahead of the suites, because the top-level rules
+# find their own file as the last one read.
+-include dv/mutants/mutants.mk
+
+# TEST
+# The unit and top-level suites bring their own rules. Their outputs go under
+# BUILD_DIR, and a suite whose rules are missing fails the target.
+export CORE_BUILD := $(abspath $(BUILD_DIR))/coretb
+export TOPTB_BUILD := $(abspath $(BUILD_DIR))/toptb
+SUITE_FILES := dv/core/core.mk dv/top/top.mk
+include $(wildcard $(SUITE_FILES))
+MISSING_SUITES := $(filter-out $(wildcard $(SUITE_FILES)),$(SUITE_FILES))
+TEST_SUITES := model-test $(if $(wildcard dv/core/core.mk),core-test) \
+  $(if $(wildcard dv/top/top.mk),toptb-test)
+
+test: $(TEST_SUITES)
+ifneq ($(MISSING_SUITES),)
+	@echo "test: FAIL, suite missing: $(MISSING_SUITES)"
+	@exit 1
+endif
+
+.PHONY: model-test
+model-test:
+	PYTHONPATH=dv/model $(PYTHON) -m pytest -q -o cache_dir=$(abspath $(BUILD_DIR))/pytest \
+	  dv/model/tests
+
+# OUTSIDE CI
+model:
+	PYTHONPATH=dv/model $(PYTHON) -m btn_model.accuracy
+
+# The core and the top are timed apart at Z = 64, because a flat run does not
+# fit the machine.
+FLOW_HOME ?= /opt/orfs/flow
+export FLOW_HOME
+
+synth:
+	sh syn/core/run.sh 64 4 $(abspath $(BUILD_DIR))/syn/core_z64
+	sh syn/top/run.sh trx 64 8 $(abspath $(BUILD_DIR))/syn/top_trx_z64
+
+clean:
+	rm -rf $(BUILD_DIR)

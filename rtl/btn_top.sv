@@ -1,0 +1,594 @@
+// Codec top level shared by the TRX and RX2 builds.
+module btn_top
+  import btn_pkg::*;
+#(
+    parameter int BUILD = BUILD_TRX,
+    parameter int Z = 64,
+    parameter int NUM_CORES = 8,
+    parameter int SLOTS = 4,
+    parameter int NUM_CODES = 8,
+    parameter int ROB_DEPTH = 72,
+    parameter int LOAD_STAGES = 0,  // extra registers on the load bus
+    parameter int UNLOAD_STAGES = 0,  // extra registers on the unload beats
+    localparam int NUM_PORTS = (BUILD == BUILD_RX2) ? 2 : 1,
+    localparam int LANES = (BUILD == BUILD_RX2) ? 4 * Z : 8 * Z,
+    localparam int LLR_KEEP_W = LANES * LLR_W / 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // LLR INGRESS, port p carries stream p
+    input  logic [NUM_PORTS-1:0]                  i_llr_tvalid,
+    output logic [NUM_PORTS-1:0]                  o_llr_tready,
+    input  logic [NUM_PORTS-1:0][LANES*LLR_W-1:0] i_llr_tdata,
+    input  logic [NUM_PORTS-1:0][ LLR_KEEP_W-1:0] i_llr_tkeep,
+    input  logic [NUM_PORTS-1:0]                  i_llr_tlast,
+    input  logic [NUM_PORTS-1:0][ TUSER_IN_W-1:0] i_llr_tuser,
+
+    // EGRESS
+    output logic                         o_out_tvalid,
+    input  logic                         i_out_tready,
+    output logic [  COLS_PER_BEAT*Z-1:0] o_out_tdata,
+    output logic [COLS_PER_BEAT*Z/8-1:0] o_out_tkeep,
+    output logic                         o_out_tlast,
+    output logic [      TUSER_OUT_W-1:0] o_out_tuser,
+
+    // ENCODER
+    input  logic                         i_enc_tvalid,
+    output logic                         o_enc_tready,
+    input  logic [  COLS_PER_BEAT*Z-1:0] i_enc_tdata,
+    input  logic [COLS_PER_BEAT*Z/8-1:0] i_enc_tkeep,
+    input  logic                         i_enc_tlast,
+    input  logic [       TUSER_IN_W-1:0] i_enc_tuser,
+    output logic                         o_cw_tvalid,
+    input  logic                         i_cw_tready,
+    output logic [  COLS_PER_WORD*Z-1:0] o_cw_tdata,
+    output logic [                Z-1:0] o_cw_tkeep,
+    output logic                         o_cw_tlast,
+    output logic [       TUSER_IN_W-1:0] o_cw_tuser,
+
+    // APB4 AND INTERRUPT
+    input  logic                  i_psel,
+    input  logic                  i_penable,
+    input  logic                  i_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_paddr,
+    input  logic [          31:0] i_pwdata,
+    input  logic [           3:0] i_pstrb,
+    input  logic [           2:0] i_pprot,
+    output logic                  o_pready,
+    output logic [          31:0] o_prdata,
+    output logic                  o_pslverr,
+    output logic                  o_irq
+);
+
+  localparam int LBUF_SLOTS = 16;
+  localparam int LBUF_SLOT_W = $clog2(LBUF_SLOTS);
+  localparam int LBUF_OCC_W = $clog2(LBUF_SLOTS + 1);
+  localparam int ROB_OCC_W = $clog2(ROB_DEPTH + 1);
+  localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam int WORD_W = COLS_PER_WORD * Z * LLR_W;
+  localparam int LOAD_LLR_W = COLS_PER_BEAT * Z * LLR_W;
+  localparam int UNLOAD_W = COLS_PER_BEAT * Z;
+
+  // CONTROL AND STATUS
+  logic                                              ct_req;
+  logic                                              ct_write;
+  logic         [   APB_ADDR_W-1:0]                  ct_addr;
+  logic         [             31:0]                  ct_wdata;
+  logic                                              ct_ack;
+  logic         [             31:0]                  ct_rdata;
+  logic                                              ct_err;
+  mcs_map_t     [  NUM_STREAMS-1:0]                  map_shadow;
+  mcs_map_t     [  NUM_STREAMS-1:0]                  map_active;
+  logic         [  NUM_STREAMS-1:0]                  commit_pending;
+  logic         [  NUM_STREAMS-1:0]                  commit_landed;
+  code_cfg_t    [    NUM_BANKS-1:0][  MAX_CODES-1:0] code_cfg;
+  logic                                              early_term;
+  logic         [  NUM_STREAMS-1:0]                  abort;
+  logic         [    NUM_CORES-1:0]                  core_park;
+  logic         [    NUM_CORES-1:0]                  core_busy;
+
+  // PER-STREAM INGRESS EVENTS
+  logic         [  NUM_STREAMS-1:0]                  in_frame;
+  logic         [  NUM_STREAMS-1:0]                  frame_end;
+  logic         [  NUM_STREAMS-1:0]                  ref_inc;
+  logic         [  NUM_STREAMS-1:0]                  ref_inc_bank;
+  logic         [  NUM_STREAMS-1:0]                  hdr_err;
+  logic         [  NUM_STREAMS-1:0]                  len_err;
+
+  // INGRESS TO LBUF
+  logic         [    NUM_PORTS-1:0]                  alloc_valid;
+  logic         [    NUM_PORTS-1:0][LBUF_SLOT_W-1:0] alloc_slot;
+  logic         [    NUM_PORTS-1:0]                  alloc_take;
+  logic         [    NUM_PORTS-1:0]                  alloc_stream;
+  logic         [    NUM_PORTS-1:0]                  wr_valid;
+  logic         [    NUM_PORTS-1:0]                  wr_ready;
+  logic         [    NUM_PORTS-1:0][LBUF_SLOT_W-1:0] wr_slot;
+  logic         [    NUM_PORTS-1:0][            2:0] wr_word;
+  logic         [    NUM_PORTS-1:0][     WORD_W-1:0] wr_data;
+  logic         [    NUM_PORTS-1:0]                  wr_last;
+  frame_desc_t  [    NUM_PORTS-1:0]                  wr_desc;
+
+  // LBUF TO DISPATCH
+  logic         [  NUM_STREAMS-1:0]                  head_valid;
+  logic         [  NUM_STREAMS-1:0][LBUF_SLOT_W-1:0] head_slot;
+  frame_desc_t  [  NUM_STREAMS-1:0]                  head_desc;
+  logic         [  NUM_STREAMS-1:0]                  head_pop;
+  logic                                              lbuf_rd_en;
+  logic         [  LBUF_SLOT_W-1:0]                  lbuf_rd_slot;
+  logic         [              1:0]                  lbuf_rd_pair;
+  logic         [   LOAD_LLR_W-1:0]                  lbuf_rd_data;
+  logic                                              lbuf_free;
+  logic         [  LBUF_SLOT_W-1:0]                  lbuf_free_slot;
+  logic         [  NUM_STREAMS-1:0][ LBUF_OCC_W-1:0] lbuf_occupancy;
+  logic         [   LBUF_OCC_W-1:0]                  lbuf_peak;
+
+  // DISPATCH TO CODE TABLE
+  logic                                              row_rd_en;
+  logic                                              row_rd_bank;
+  logic         [       CODE_W-1:0]                  row_rd_code;
+  logic         [              1:0]                  row_rd_group;
+  row_t         [ROWS_PER_BEAT-1:0]                  row_rd_rows;
+
+  // DISPATCH TO ROB
+  logic                                              rob_alloc_ready;
+  logic         [        TAG_W-1:0]                  rob_alloc_tag;
+  logic                                              rob_alloc;
+  rob_alloc_t                                        rob_alloc_info;
+  logic                                              ref_dec;
+  logic                                              ref_dec_bank;
+  logic         [    ROB_OCC_W-1:0]                  rob_occupancy;
+  logic         [    ROB_OCC_W-1:0]                  rob_peak;
+
+  // LOAD BUS, at the dispatcher and at the cores
+  logic         [    NUM_CORES-1:0]                  disp_load_valid;
+  logic         [       SLOT_W-1:0]                  disp_load_slot;
+  logic         [              1:0]                  disp_load_beat;
+  logic         [   LOAD_LLR_W-1:0]                  disp_load_llr;
+  row_t         [ROWS_PER_BEAT-1:0]                  disp_load_rows;
+  core_frame_t                                       disp_load_frame;
+  logic         [    NUM_CORES-1:0]                  load_valid;
+  logic         [       SLOT_W-1:0]                  load_slot;
+  logic         [              1:0]                  load_beat;
+  logic         [   LOAD_LLR_W-1:0]                  load_llr;
+  row_t         [ROWS_PER_BEAT-1:0]                  load_rows;
+  core_frame_t                                       load_frame;
+  logic         [    NUM_CORES-1:0][      SLOTS-1:0] slot_free;
+
+  // UNLOAD BUS, at the cores and at the ROB
+  logic         [    NUM_CORES-1:0]                  core_done;
+  logic         [    NUM_CORES-1:0]                  unload_start;
+  logic         [    NUM_CORES-1:0]                  core_unload_valid;
+  logic         [    NUM_CORES-1:0][            1:0] core_unload_beat;
+  logic         [    NUM_CORES-1:0][   UNLOAD_W-1:0] core_unload_data;
+  core_status_t [    NUM_CORES-1:0]                  core_unload_status;
+  logic         [    NUM_CORES-1:0]                  unload_valid;
+  logic         [    NUM_CORES-1:0][            1:0] unload_beat;
+  logic         [    NUM_CORES-1:0][   UNLOAD_W-1:0] unload_data;
+  core_status_t [    NUM_CORES-1:0]                  unload_status;
+
+  // ITERATION LIMIT
+  // Every core sees the full limit until an iteration governor drives this.
+  logic         [  NUM_STREAMS-1:0][     ITER_W-1:0] iter_limit;
+
+  assign iter_limit = '{default: ITER_W'(MAX_ITER)};
+
+  // REGISTER BLOCK
+  btn_csr #(
+      .Z(Z),
+      .BUILD(BUILD),
+      .NUM_CORES(NUM_CORES),
+      .SLOTS(SLOTS),
+      .NUM_CODES(NUM_CODES),
+      .LBUF_OCC_W(LBUF_OCC_W),
+      .ROB_OCC_W(ROB_OCC_W)
+  ) u_csr (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_psel(i_psel),
+      .i_penable(i_penable),
+      .i_pwrite(i_pwrite),
+      .i_paddr(i_paddr),
+      .i_pwdata(i_pwdata),
+      .i_pstrb(i_pstrb),
+      .i_pprot(i_pprot),
+      .o_pready(o_pready),
+      .o_prdata(o_prdata),
+      .o_pslverr(o_pslverr),
+      .o_irq(o_irq),
+      .o_ct_req(ct_req),
+      .o_ct_write(ct_write),
+      .o_ct_addr(ct_addr),
+      .o_ct_wdata(ct_wdata),
+      .i_ct_ack(ct_ack),
+      .i_ct_rdata(ct_rdata),
+      .i_ct_err(ct_err),
+      .o_map_shadow(map_shadow),
+      .i_commit_pending(commit_pending),
+      .i_commit_landed(commit_landed),
+      .o_early_term(early_term),
+      .o_abort(abort),
+      .i_hdr_err(hdr_err),
+      .i_len_err(len_err),
+      .o_core_park(core_park),
+      .i_core_busy(core_busy),
+      .i_lbuf_occupancy(lbuf_occupancy),
+      .i_lbuf_peak(lbuf_peak),
+      .i_rob_occupancy(rob_occupancy),
+      .i_rob_peak(rob_peak)
+  );
+
+  // CODE TABLE
+  btn_ctab #(
+      .Z(Z),
+      .NUM_CODES(NUM_CODES)
+  ) u_ctab (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_reg_req(ct_req),
+      .i_reg_write(ct_write),
+      .i_reg_addr(ct_addr),
+      .i_reg_wdata(ct_wdata),
+      .o_reg_ack(ct_ack),
+      .o_reg_rdata(ct_rdata),
+      .o_reg_err(ct_err),
+      .i_map_shadow(map_shadow),
+      .o_map_active(map_active),
+      .o_commit_pending(commit_pending),
+      .o_commit_landed(commit_landed),
+      .i_in_frame(in_frame),
+      .i_frame_end(frame_end),
+      .i_ref_inc(ref_inc),
+      .i_ref_inc_bank(ref_inc_bank),
+      .i_ref_dec(ref_dec),
+      .i_ref_dec_bank(ref_dec_bank),
+      .o_code_cfg(code_cfg),
+      .i_row_rd_en(row_rd_en),
+      .i_row_rd_bank(row_rd_bank),
+      .i_row_rd_code(row_rd_code),
+      .i_row_rd_group(row_rd_group),
+      .o_row_rd_rows(row_rd_rows),
+      .i_enc_rd_en(1'b0),
+      .i_enc_rd_bank(1'b0),
+      .i_enc_rd_code('0),
+      .i_enc_rd_group('0),
+      .o_enc_rd_mask(),
+      .o_enc_rd_shift()
+  );
+
+  // INGRESS PORTS
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_ing
+    btn_ing #(
+        .Z(Z),
+        .LANES(LANES),
+        .PORT_STREAM(port),
+        .LBUF_SLOTS(LBUF_SLOTS)
+    ) u_ing (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_llr_tvalid(i_llr_tvalid[port]),
+        .o_llr_tready(o_llr_tready[port]),
+        .i_llr_tdata(i_llr_tdata[port]),
+        .i_llr_tkeep(i_llr_tkeep[port]),
+        .i_llr_tlast(i_llr_tlast[port]),
+        .i_llr_tuser(i_llr_tuser[port]),
+        .i_map(map_active[port]),
+        .i_code_cfg(code_cfg),
+        .i_early_term(early_term),
+        .i_abort(abort[port]),
+        .o_in_frame(in_frame[port]),
+        .o_frame_end(frame_end[port]),
+        .o_ref_inc(ref_inc[port]),
+        .o_ref_bank(ref_inc_bank[port]),
+        .o_hdr_err(hdr_err[port]),
+        .o_len_err(len_err[port]),
+        .i_alloc_valid(alloc_valid[port]),
+        .i_alloc_slot(alloc_slot[port]),
+        .o_alloc_take(alloc_take[port]),
+        .o_wr_valid(wr_valid[port]),
+        .i_wr_ready(wr_ready[port]),
+        .o_wr_slot(wr_slot[port]),
+        .o_wr_word(wr_word[port]),
+        .o_wr_data(wr_data[port]),
+        .o_wr_last(wr_last[port]),
+        .o_wr_desc(wr_desc[port])
+    );
+
+    assign alloc_stream[port] = 1'(port);
+  end
+
+  // Stream 1 of TRX belongs to the encoder, which is not built yet. Its port
+  // stays between frames, so commits on it land at once and its abort is void.
+  for (genvar stream = NUM_PORTS; stream < NUM_STREAMS; stream++) begin : g_no_ing
+    assign in_frame[stream] = 1'b0;
+    assign frame_end[stream] = 1'b0;
+    assign ref_inc[stream] = 1'b0;
+    assign ref_inc_bank[stream] = 1'b0;
+    assign hdr_err[stream] = 1'b0;
+    assign len_err[stream] = 1'b0;
+  end
+
+  // LLR BUFFER
+  btn_lbuf #(
+      .Z(Z),
+      .NUM_PORTS(NUM_PORTS),
+      .SLOTS(LBUF_SLOTS)
+  ) u_lbuf (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_alloc_valid(alloc_valid),
+      .o_alloc_slot(alloc_slot),
+      .i_alloc_take(alloc_take),
+      .i_alloc_stream(alloc_stream),
+      .i_wr_valid(wr_valid),
+      .o_wr_ready(wr_ready),
+      .i_wr_slot(wr_slot),
+      .i_wr_word(wr_word),
+      .i_wr_data(wr_data),
+      .i_wr_last(wr_last),
+      .i_wr_desc(wr_desc),
+      .o_head_valid(head_valid),
+      .o_head_slot(head_slot),
+      .o_head_desc(head_desc),
+      .i_head_pop(head_pop),
+      .i_rd_en(lbuf_rd_en),
+      .i_rd_slot(lbuf_rd_slot),
+      .i_rd_pair(lbuf_rd_pair),
+      .o_rd_data(lbuf_rd_data),
+      .i_free(lbuf_free),
+      .i_free_slot(lbuf_free_slot),
+      .o_occupancy(lbuf_occupancy),
+      .o_occupancy_peak(lbuf_peak)
+  );
+
+  // DISPATCH
+  btn_disp #(
+      .Z(Z),
+      .BUILD(BUILD),
+      .NUM_CORES(NUM_CORES),
+      .SLOTS(SLOTS),
+      .LBUF_SLOTS(LBUF_SLOTS)
+  ) u_disp (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_head_valid(head_valid),
+      .i_head_slot(head_slot),
+      .i_head_desc(head_desc),
+      .o_head_pop(head_pop),
+      .o_lbuf_rd_en(lbuf_rd_en),
+      .o_lbuf_rd_slot(lbuf_rd_slot),
+      .o_lbuf_rd_pair(lbuf_rd_pair),
+      .i_lbuf_rd_data(lbuf_rd_data),
+      .o_lbuf_free(lbuf_free),
+      .o_lbuf_free_slot(lbuf_free_slot),
+      .o_row_rd_en(row_rd_en),
+      .o_row_rd_bank(row_rd_bank),
+      .o_row_rd_code(row_rd_code),
+      .o_row_rd_group(row_rd_group),
+      .i_row_rd_rows(row_rd_rows),
+      .i_code_cfg(code_cfg),
+      .i_rob_alloc_ready(rob_alloc_ready),
+      .i_rob_alloc_tag(rob_alloc_tag),
+      .o_rob_alloc(rob_alloc),
+      .o_rob_alloc_info(rob_alloc_info),
+      .i_core_park(core_park),
+      .i_slot_free(slot_free),
+      .o_load_valid(disp_load_valid),
+      .o_load_slot(disp_load_slot),
+      .o_load_beat(disp_load_beat),
+      .o_load_llr(disp_load_llr),
+      .o_load_rows(disp_load_rows),
+      .o_load_frame(disp_load_frame)
+  );
+
+  // LOAD BUS STAGES
+  // Only the valids are reset. The payload is don't-care while no valid is set.
+  if (LOAD_STAGES == 0) begin : g_load_direct
+    assign load_valid = disp_load_valid;
+    assign load_slot  = disp_load_slot;
+    assign load_beat  = disp_load_beat;
+    assign load_llr   = disp_load_llr;
+    assign load_rows  = disp_load_rows;
+    assign load_frame = disp_load_frame;
+  end else begin : g_load_pipe
+    logic        [    NUM_CORES-1:0] valid_r[LOAD_STAGES];
+    logic        [       SLOT_W-1:0] slot_r [LOAD_STAGES];
+    logic        [              1:0] beat_r [LOAD_STAGES];
+    logic        [   LOAD_LLR_W-1:0] llr_r  [LOAD_STAGES];
+    row_t        [ROWS_PER_BEAT-1:0] rows_r [LOAD_STAGES];
+    core_frame_t                     frame_r[LOAD_STAGES];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        for (int stage = 0; stage < LOAD_STAGES; stage++) begin
+          valid_r[stage] <= '0;
+        end
+      end else begin
+        valid_r[0] <= disp_load_valid;
+        for (int stage = 1; stage < LOAD_STAGES; stage++) begin
+          valid_r[stage] <= valid_r[stage-1];
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (|disp_load_valid) begin
+        slot_r[0]  <= disp_load_slot;
+        beat_r[0]  <= disp_load_beat;
+        llr_r[0]   <= disp_load_llr;
+        rows_r[0]  <= disp_load_rows;
+        frame_r[0] <= disp_load_frame;
+      end
+      for (int stage = 1; stage < LOAD_STAGES; stage++) begin
+        if (|valid_r[stage-1]) begin
+          slot_r[stage]  <= slot_r[stage-1];
+          beat_r[stage]  <= beat_r[stage-1];
+          llr_r[stage]   <= llr_r[stage-1];
+          rows_r[stage]  <= rows_r[stage-1];
+          frame_r[stage] <= frame_r[stage-1];
+        end
+      end
+    end
+
+    assign load_valid = valid_r[LOAD_STAGES-1];
+    assign load_slot  = slot_r[LOAD_STAGES-1];
+    assign load_beat  = beat_r[LOAD_STAGES-1];
+    assign load_llr   = llr_r[LOAD_STAGES-1];
+    assign load_rows  = rows_r[LOAD_STAGES-1];
+    assign load_frame = frame_r[LOAD_STAGES-1];
+  end
+
+  // DECODER CORES
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
+    btn_core #(
+        .Z(Z),
+        .SLOTS(SLOTS)
+    ) u_core (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_load_valid(load_valid[core]),
+        .i_load_slot(load_slot),
+        .i_load_beat(load_beat),
+        .i_load_llr(load_llr),
+        .i_load_rows(load_rows),
+        .i_load_frame(load_frame),
+        .o_slot_free(slot_free[core]),
+        .i_limit(iter_limit),
+        .o_done(core_done[core]),
+        .i_unload_start(unload_start[core]),
+        .o_unload_valid(core_unload_valid[core]),
+        .o_unload_beat(core_unload_beat[core]),
+        .o_unload_data(core_unload_data[core]),
+        .o_unload_status(core_unload_status[core])
+    );
+
+    assign core_busy[core] = ~&slot_free[core];
+  end
+
+  // UNLOAD BUS STAGES
+  // The ROB accepts beats 1 to 4 cycles after its start pulse, so these stages
+  // plus the core's own start-to-beat latency must stay within that window.
+  if (UNLOAD_STAGES == 0) begin : g_unload_direct
+    assign unload_valid  = core_unload_valid;
+    assign unload_beat   = core_unload_beat;
+    assign unload_data   = core_unload_data;
+    assign unload_status = core_unload_status;
+  end else begin : g_unload_pipe
+    logic         [NUM_CORES-1:0]               valid_r [UNLOAD_STAGES];
+    logic         [NUM_CORES-1:0][         1:0] beat_r  [UNLOAD_STAGES];
+    logic         [NUM_CORES-1:0][UNLOAD_W-1:0] data_r  [UNLOAD_STAGES];
+    core_status_t [NUM_CORES-1:0]               status_r[UNLOAD_STAGES];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        for (int stage = 0; stage < UNLOAD_STAGES; stage++) begin
+          valid_r[stage] <= '0;
+        end
+      end else begin
+        valid_r[0] <= core_unload_valid;
+        for (int stage = 1; stage < UNLOAD_STAGES; stage++) begin
+          valid_r[stage] <= valid_r[stage-1];
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (core_unload_valid[core]) begin
+          beat_r[0][core]   <= core_unload_beat[core];
+          data_r[0][core]   <= core_unload_data[core];
+          status_r[0][core] <= core_unload_status[core];
+        end
+        for (int stage = 1; stage < UNLOAD_STAGES; stage++) begin
+          if (valid_r[stage-1][core]) begin
+            beat_r[stage][core]   <= beat_r[stage-1][core];
+            data_r[stage][core]   <= data_r[stage-1][core];
+            status_r[stage][core] <= status_r[stage-1][core];
+          end
+        end
+      end
+    end
+
+    assign unload_valid  = valid_r[UNLOAD_STAGES-1];
+    assign unload_beat   = beat_r[UNLOAD_STAGES-1];
+    assign unload_data   = data_r[UNLOAD_STAGES-1];
+    assign unload_status = status_r[UNLOAD_STAGES-1];
+  end
+
+  // REORDER BUFFER AND EGRESS
+  btn_rob #(
+      .Z(Z),
+      .BUILD(BUILD),
+      .NUM_CORES(NUM_CORES),
+      .DEPTH(ROB_DEPTH)
+  ) u_rob (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_alloc_ready(rob_alloc_ready),
+      .o_alloc_tag(rob_alloc_tag),
+      .i_alloc(rob_alloc),
+      .i_alloc_info(rob_alloc_info),
+      .i_done(core_done),
+      .o_unload_start(unload_start),
+      .i_unload_valid(unload_valid),
+      .i_unload_beat(unload_beat),
+      .i_unload_data(unload_data),
+      .i_unload_status(unload_status),
+      .o_ref_dec(ref_dec),
+      .o_ref_bank(ref_dec_bank),
+      .o_out_tvalid(o_out_tvalid),
+      .i_out_tready(i_out_tready),
+      .o_out_tdata(o_out_tdata),
+      .o_out_tkeep(o_out_tkeep),
+      .o_out_tlast(o_out_tlast),
+      .o_out_tuser(o_out_tuser),
+      .o_occupancy(rob_occupancy),
+      .o_occupancy_peak(rob_peak)
+  );
+
+  // ENCODER PORTS
+  // The encoder is not built yet, so its ports stay idle.
+  assign o_enc_tready = 1'b0;
+  assign o_cw_tvalid  = 1'b0;
+  assign o_cw_tdata   = '0;
+  assign o_cw_tkeep   = '0;
+  assign o_cw_tlast   = 1'b0;
+  assign o_cw_tuser   = '0;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [NUM_CORES-1:0] load_slot_free;
+  logic [COLS_PER_BEAT*Z*9/8+TUSER_OUT_W:0] out_beat;
+
+  assign out_beat = {o_out_tdata, o_out_tkeep, o_out_tlast, o_out_tuser};
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      load_slot_free[core] = slot_free[core][load_slot];
+    end
+  end
+
+  a_load_one_core :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(load_valid));
+
+  a_load_free_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (|load_valid) && (load_beat == 2'd0) |-> |(load_valid & load_slot_free));
+
+  a_unload_one_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(unload_start));
+
+  a_rob_alloc_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rob_alloc |-> rob_alloc_ready);
+
+  a_out_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_out_tvalid && !i_out_tready |=> o_out_tvalid && $stable(
+      out_beat
+  ));
+
+  a_reset_idle :
+  assert property (@(posedge i_clk) !i_rst_n |-> !(|o_llr_tready) && !o_out_tvalid && !o_pready);
+`endif
+
+endmodule

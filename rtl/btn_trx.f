@@ -1,0 +1,25 @@
+btn_pkg.sv
+btn_core_pkg.sv
+btn_ram_1r1w.sv
+btn_ram_1p.sv
+btn_csr.sv
+btn_ctab_bank.sv
+btn_ctab_commit.sv
+btn_ctab.sv
+btn_ing_shift.sv
+btn_ing_align.sv
+btn_ing.sv
+btn_lbuf_fifo.sv
+btn_lbuf.sv
+btn_disp.sv
+btn_cnu.sv
+btn_core_map.sv
+btn_core_app.sv
+btn_core_unload.sv
+btn_core.sv
+btn_rob_free.sv
+btn_rob_out.sv
+btn_rob_unload.sv
+btn_rob.sv
+btn_top.sv
+btn_trx.sv

@@ -1,0 +1,27 @@
+TOP_BUILD ?= trx
+TOP_Z ?= 64
+TOP_CORES ?= 8
+TOP_RTL ?= $(abspath $(dir $(DESIGN_CONFIG))../../rtl)
+
+export PLATFORM = asap7
+export DESIGN_NAME = btn_$(TOP_BUILD)
+export DESIGN_NICKNAME = btn_$(TOP_BUILD)_z$(TOP_Z)
+
+export VERILOG_FILES = $(addprefix $(TOP_RTL)/,$(shell cat $(TOP_RTL)/btn_$(TOP_BUILD).f))
+export SDC_FILE = $(abspath $(dir $(DESIGN_CONFIG)))/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS = -G Z=$(TOP_Z) -G NUM_CORES=$(TOP_CORES) --unroll-limit=1000000
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 0
+export ADDER_MAP_FILE =
+
+# The cores are timed on their own. The RAM wrappers have no macro mapping
+# yet, and as flops the buffers alone would not fit the machine, so they are
+# black boxes here too and paths through their pins are not timed.
+export SYNTH_BLACKBOXES = btn_core btn_ram_1r1w btn_ram_1p
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
