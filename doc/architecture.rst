@@ -81,10 +81,13 @@ the LLR of bit i of column c at LLR index (c - 16b)Z + i, and rows 4b to
 4b + 3. Beat 2 uses only the low 8Z LLRs and rows 8 and 9. The frame settings
 (``core_frame_t``) hold on all three beats. Shifts of absent blocks, rows at
 or above the row count and layer-order entries at or above the row count are
-don't-care. Every slot is free in the first cycle after reset. A core's ``o_slot_free[s]`` falls
-in the cycle after beat 0 for s and rises in the cycle after the slot's last
-unload beat, so the dispatcher keeps its own record of slots it has just
-loaded.
+don't-care. Every slot is free in the first cycle after reset.
+
+A core's ``o_slot_free[s]`` falls in the cycle after beat 0 for s and rises in
+the cycle after the slot's last unload beat, so the dispatcher keeps its own
+record of slots it has just loaded. It reports ``o_core_loading[c]`` while a
+load it has decided for core c has not yet shown in ``o_slot_free``, and the
+top counts such a core as busy in CORE_STS.
 
 Unload bus
 ~~~~~~~~~~

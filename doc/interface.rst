@@ -408,8 +408,9 @@ A transfer with PSLVERR changes no state. PSLVERR is returned for:
 - a CT_DATA write of a shift of Z or more other than 0x7F, of a 33rd block in
   the row, or of a block in parity column j outside rows j and j + 1
 - an MCS_SHADOW write while the stream's commit is pending
-- an MCS_SHADOW write with SHORTEN not a multiple of 8 or above 16Z, MAX_ITER
-  0 or above 8, or CODE of NUM_CODES or above
+- an MCS_SHADOW write with VALID set and SHORTEN not a multiple of 8 or above
+  16Z, MAX_ITER 0 or above 8, or CODE of NUM_CODES or above (writing 0 clears
+  an entry)
 
 MCS maps and commits
 ~~~~~~~~~~~~~~~~~~~~

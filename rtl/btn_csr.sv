@@ -146,13 +146,15 @@ module btn_csr
     if (sel_shadow) reserved_err = |(i_pwdata & ~MCS_WRITABLE);
   end
 
+  // Field checks apply to valid entries only, so writing 0 clears an entry
   assign shadow_err = sel_shadow
       && (i_commit_pending[shadow_stream]
-          || (shadow_wdata.shorten[SHORTEN_ALIGN_W-1:0] != '0)
-          || (32'(shadow_wdata.shorten) > MAX_SHORTEN)
-          || (shadow_wdata.max_iter == '0)
-          || (32'(shadow_wdata.max_iter) > MAX_ITER)
-          || (32'(shadow_wdata.code) >= NUM_CODES));
+          || (shadow_wdata.valid
+              && ((shadow_wdata.shorten[SHORTEN_ALIGN_W-1:0] != '0)
+                  || (32'(shadow_wdata.shorten) > MAX_SHORTEN)
+                  || (shadow_wdata.max_iter == '0)
+                  || (32'(shadow_wdata.max_iter) > MAX_ITER)
+                  || (32'(shadow_wdata.code) >= NUM_CODES))));
 
   // The code table checks its own registers. Strobes are not forwarded, so a
   // partial write to one of them is refused here.

@@ -47,7 +47,8 @@ module btn_disp
     output logic        [                      1:0]            o_load_beat,
     output logic        [COLS_PER_BEAT*Z*LLR_W-1:0]            o_load_llr,
     output row_t        [        ROWS_PER_BEAT-1:0]            o_load_rows,
-    output core_frame_t                                        o_load_frame
+    output core_frame_t                                        o_load_frame,
+    output logic        [            NUM_CORES-1:0]            o_core_loading
 );
 
   localparam int CORE_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
@@ -333,6 +334,13 @@ module btn_disp
   assign o_load_llr   = load_llr_r;
   assign o_load_rows  = load_rows_r;
   assign o_load_frame = load_frame_r;
+
+  // A core with a load on its way counts as busy for CORE_STS
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      o_core_loading[c] = |held_r[c];
+    end
+  end
 
   // ASSERTIONS
   if ((1 << Z_SHIFT) != Z) begin : g_z_check

@@ -132,6 +132,8 @@ module btn_rob
   logic [       BUF_W-1:0]             rd_buf;
   logic [UNLOAD_BEATS-1:0][BEAT_W-1:0] rd_data;
 
+  localparam int RAM_ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
   for (genvar b = 0; b < UNLOAD_BEATS; b++) begin : g_ram
     btn_ram_1r1w #(
         .WIDTH(BEAT_W),
@@ -139,10 +141,10 @@ module btn_rob
     ) u_ram (
         .i_clk    (i_clk),
         .i_wr_en  (wr_en[b] && i_rst_n),
-        .i_wr_addr(wr_buf[b]),
+        .i_wr_addr(wr_buf[b][RAM_ADDR_W-1:0]),
         .i_wr_data(wr_data[b]),
         .i_rd_en  (rd_en[b] && i_rst_n),
-        .i_rd_addr(rd_buf),
+        .i_rd_addr(rd_buf[RAM_ADDR_W-1:0]),
         .o_rd_data(rd_data[b])
     );
   end

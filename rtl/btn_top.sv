@@ -87,6 +87,7 @@ module btn_top
   logic         [  NUM_STREAMS-1:0]                  abort;
   logic         [    NUM_CORES-1:0]                  core_park;
   logic         [    NUM_CORES-1:0]                  core_busy;
+  logic         [    NUM_CORES-1:0]                  core_loading;
 
   // PER-STREAM INGRESS EVENTS
   logic         [  NUM_STREAMS-1:0]                  in_frame;
@@ -378,7 +379,8 @@ module btn_top
       .o_load_beat(disp_load_beat),
       .o_load_llr(disp_load_llr),
       .o_load_rows(disp_load_rows),
-      .o_load_frame(disp_load_frame)
+      .o_load_frame(disp_load_frame),
+      .o_core_loading(core_loading)
   );
 
   // LOAD BUS STAGES
@@ -462,7 +464,7 @@ module btn_top
         .o_unload_status(core_unload_status[core])
     );
 
-    assign core_busy[core] = ~&slot_free[core];
+    assign core_busy[core] = ~&slot_free[core] || core_loading[core];
   end
 
   // UNLOAD BUS STAGES

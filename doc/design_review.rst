@@ -1,0 +1,129 @@
+Design review
+=============
+
+The plan was reviewed before design by working concrete cases through it. Each
+row below is a fault that held, with its fix and the test or run that covers
+it. "Not yet run" means the test does not exist yet or has not passed.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Rate 3/4 at full load: one frame at cap 8 holds the ROB, dispatch
+       stalls and leaves a backlog that a load path running at the arrival
+       rate never drains. A parked core at rate 9/10 does the same.
+     - High
+     - Two lbuf banks by word parity and a 16Z-LLR load bus with four rows a
+       cycle, so a frame loads in three cycles and backlogs drain at 5/3 of
+       the arrival rate.
+     - TBD
+   * - 2
+     - TRX at rate 3/4: decoder loads and the encoder both read rows from one
+       code-table port, ten reads per five-cycle frame.
+     - High
+     - Each bank is its own RAM, with a decoder copy by rows and an encoder
+       copy by eight-column groups, written together.
+     - Not yet run (the encoder is not built).
+   * - 3
+     - Fixed lane pairing rejects a rate 9/10 code whose information columns
+       all have weight 3.
+     - High
+     - Order-preserving lane selection. The table rejects only a 33rd block.
+     - TBD
+   * - 4
+     - Write checks read table RAM that is stale after reset or after a code
+       is reloaded with another row count, so valid writes fail.
+     - Medium
+     - Per-row block masks in flops, cleared by the ROWS write, and checks
+       that never read the RAM.
+     - TBD
+   * - 5
+     - One global iteration limit lets one stream's fade cut the other
+       stream's frames, and an egress stall cut all frames.
+     - High
+     - Limit per stream, applied by the slot's stream, and no lowering while
+       dispatch waits only for a ROB entry.
+     - Not yet run (the governor is not built). The core already takes one
+       limit per stream.
+   * - 6
+     - Fixed per-stream reserves with parked cores leave no stream able to
+       dispatch in RX2.
+     - High
+     - Reserves held back only while their stream waits, and a core-slot
+       reserve of at most half the unparked slots.
+     - Not yet run (reserves are not built).
+   * - 7
+     - A source that stops mid-frame keeps its bank referenced and its
+       stream's commit pending for good.
+     - Medium
+     - Per-stream ingress abort that closes the frame as a length error.
+     - TBD
+   * - 8
+     - Statistics updates can exceed one RAM read-modify-write a cycle.
+     - Medium
+     - Backpressure counted in flops, written once per frame, and events
+       merged through a short queue.
+     - Not yet run (statistics are not built).
+   * - 9
+     - Core stage P1 estimated over the 2.5 ns clock.
+     - High
+     - Lane selects and rotation amounts computed in P0 with a bypass of the
+       record written in the same cycle, the CNU magnitude formed in P1.
+     - TBD
+   * - 10
+     - The completion bound is false if the cap means the limit at the end of
+       the frame.
+     - Medium
+     - The bound uses the frame's own max_iter, from load end to done.
+     - TBD
+   * - 11
+     - 64 ROB entries are fewer than the frames dispatched behind a cap-8
+       frame at rate 3/4.
+     - Medium
+     - 72 entries of three 16Z-bit words.
+     - TBD
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 12
+     - A row with fewer than 32 blocks can have its k-th block beyond column
+       k + 8 (a 14-block rate 3/4 row ends in column 39), so a lane that takes
+       the k-th block cannot reach it.
+     - High
+     - The k-th block, in column c, is placed on lane max(k, c - 8). Order is
+       kept and the nine-way choices stay.
+     - TBD
+   * - 13
+     - A commit lands while a first beat waits with TREADY low, so the frame
+       is accepted under the new map and decoded with the wrong code or
+       dropped.
+     - High
+     - A first beat offered with TVALID starts its frame. The commit lands at
+       that frame's TLAST.
+     - TBD
+   * - 14
+     - A global min-sum offset changed around a code switch applies to frames
+       of the other code, some of them in mid-decode.
+     - Medium
+     - The offset is part of each code, travels on the load bus and is held
+       per core slot until the frame is done.
+     - TBD
