@@ -25,7 +25,10 @@ First review
      - Two lbuf banks by word parity and a 16Z-LLR load bus with four rows a
        cycle, so a frame loads in three cycles and backlogs drain at 5/3 of
        the arrival rate.
-     - TBD
+     - Top-level tests ``dispatch_stall`` (rate 3/4) and
+       ``dispatch_stall_910``: an egress stall and a park of four cores in
+       mid-run, then LBUF_OCC back to its level before the stall with no
+       TREADY stall afterwards.
    * - 2
      - TRX at rate 3/4: decoder loads and the encoder both read rows from one
        code-table port, ten reads per five-cycle frame.
@@ -38,14 +41,18 @@ First review
        all have weight 3.
      - High
      - Order-preserving lane selection. The table rejects only a 33rd block.
-     - TBD
+     - Top-level test ``w3`` (all information columns of weight 3,
+       32-block rows, and PSLVERR for a 33rd block) and the core unit set
+       ``special``.
    * - 4
      - Write checks read table RAM that is stale after reset or after a code
        is reloaded with another row count, so valid writes fail.
      - Medium
      - Per-row block masks in flops, cleared by the ROWS write, and checks
        that never read the RAM.
-     - TBD
+     - Top-level test ``reload``: random initial state, columns
+       written in random order, then the code reloaded with four rows and a
+       disjoint pattern.
    * - 5
      - One global iteration limit lets one stream's fade cut the other
        stream's frames, and an egress stall cut all frames.
@@ -66,7 +73,9 @@ First review
        stream's commit pending for good.
      - Medium
      - Per-stream ingress abort that closes the frame as a length error.
-     - TBD
+     - Top-level test ``abort``: a source paused mid-frame with a
+       commit pending, then the abort, the flagged frame, the commit landing
+       and CT_WSEL of the old bank.
    * - 8
      - Statistics updates can exceed one RAM read-modify-write a cycle.
      - Medium
@@ -78,19 +87,24 @@ First review
      - High
      - Lane selects and rotation amounts computed in P0 with a bypass of the
        record written in the same cycle, the CNU magnitude formed in P1.
-     - TBD
+     - ``syn/core/run.sh 16 4``: the whole core at Z = 16 has no
+       negative slack at the slow corner (synthesis only). At Z = 64 only the
+       CNU, the lane map and the unload block were timed on their own.
    * - 10
      - The completion bound is false if the cap means the limit at the end of
        the frame.
      - Medium
      - The bound uses the frame's own max_iter, from load end to done.
-     - TBD
+     - Core assertion on 4M x max_iter + 8 cycles per slot and the
+       core unit testbench's bound check with the limit moving. The formal
+       proof is not yet run.
    * - 11
      - 64 ROB entries are fewer than the frames dispatched behind a cap-8
        frame at rate 3/4.
      - Medium
      - 72 entries of three 16Z-bit words.
-     - TBD
+     - Top-level test ``rob_peak``: ROB_OCC peak at rate 3/4 with
+       some frames at cap 8.
 
 Second review
 -------------
@@ -111,7 +125,8 @@ Second review
      - High
      - The k-th block, in column c, is placed on lane max(k, c - 8). Order is
        kept and the nine-way choices stay.
-     - TBD
+     - Core unit set ``special`` and top-level test ``sparse`` with
+       the sparse-row rate 3/4 code.
    * - 13
      - A commit lands while a first beat waits with TREADY low, so the frame
        is accepted under the new map and decoded with the wrong code or
@@ -119,11 +134,13 @@ Second review
      - High
      - A first beat offered with TVALID starts its frame. The commit lands at
        that frame's TLAST.
-     - TBD
+     - Top-level test ``commit_wait``: a commit requested while a
+       first beat waits behind a full buffer.
    * - 14
      - A global min-sum offset changed around a code switch applies to frames
        of the other code, some of them in mid-decode.
      - Medium
      - The offset is part of each code, travels on the load bus and is held
        per core slot until the frame is done.
-     - TBD
+     - Top-level test ``two_offsets``: frames of two codes with
+       offsets 1 and 2 in flight across a commit, each bit-exact.

@@ -239,8 +239,9 @@ Writing 1 to ING_ABORT bit s closes the frame in progress on stream s at once,
 as a length error (remaining LLRs 0). A frame being discarded for a bad header
 simply ends. The port is then between frames, so beats that the source still
 sends are taken as a new frame. With no frame in progress the write has no
-effect. In the cycle of the ING_ABORT write the port holds TREADY low, so a
-beat offered in that cycle belongs to the next frame.
+effect. While a frame is in progress, the port holds TREADY low in the cycle
+of the ING_ABORT write, so a beat offered in that cycle belongs to the next
+frame.
 
 Throughput
 ~~~~~~~~~~
@@ -356,7 +357,7 @@ ROB_OCC         7:0      0       Entries in use
 ROB_OCC         23:16    0       Peak since reset
 CODE[n] +0      3:0      0       ROWS, row count M (4 to 10)
 CODE[n] +0      5:4      0       OFFSET, min-sum offset
-CODE[n] +0      31       0       VALID, read only
+CODE[n] +0      31       0       VALID, read only (a write ignores it)
 CODE[n] +4      31:0     0       Layer order, layers 0 to 7 (4 bits each,
                                  layer 0 in bits 3:0)
 CODE[n] +8      7:0      0       Layer order, layers 8 and 9
@@ -379,6 +380,8 @@ The code table has two banks of NUM_CODES codes. At most one bank is open for
 writing. A bank is active while a valid entry of an active map, or of a shadow
 map whose commit is pending, names it. A bank is referenced while a frame that
 took it at header acceptance has not yet been written to the reorder buffer.
+The reference is released two cycles after the frame's last unload beat is
+written.
 The data path reads only banks that are not open, and firmware writes only the
 open bank, so a code never changes under a frame.
 

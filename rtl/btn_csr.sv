@@ -123,7 +123,7 @@ module btn_csr
                        || (i_paddr == REG_HDR_DROP0) || (i_paddr == REG_HDR_DROP1)
                        || (i_paddr == REG_LEN_ERR0) || (i_paddr == REG_LEN_ERR1)
                        || (i_paddr == REG_CORE_STS) || (i_paddr == REG_LBUF_OCC)
-                       || (i_paddr == REG_ROB_PEAK);
+                       || (i_paddr == REG_ROB_OCC);
   assign sel_ct         = (i_paddr == REG_CT_WSEL) || (i_paddr == REG_COMMIT)
                        || (i_paddr == REG_COMMIT_STS)
                        || ((i_paddr & CODE_WINDOW_MASK) == REG_CODE_BASE)
@@ -194,7 +194,7 @@ module btn_csr
         read_data[FIELD_W+:LBUF_OCC_W] = i_lbuf_occupancy[1];
         read_data[2*FIELD_W+:LBUF_OCC_W] = i_lbuf_peak;
       end
-      REG_ROB_PEAK: begin
+      REG_ROB_OCC: begin
         read_data[0+:ROB_OCC_W] = i_rob_occupancy;
         read_data[2*FIELD_W+:ROB_OCC_W] = i_rob_peak;
       end

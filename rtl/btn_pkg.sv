@@ -73,7 +73,7 @@ package btn_pkg;
     layer_order_t        order;
   } code_cfg_t;
 
-  // MCS ENTRY (register layout, see MCS_MAP)
+  // MCS ENTRY (register layout of MCS_SHADOW and MCS_ACTIVE)
   typedef struct packed {
     logic [SHORTEN_W-1:0] shorten;  // in bits, multiple of 8
     logic [ITER_W-1:0]    max_iter;
@@ -159,7 +159,7 @@ package btn_pkg;
   localparam logic [15:0] REG_CORE_PARK = 16'h0030;
   localparam logic [15:0] REG_CORE_STS = 16'h0034;
   localparam logic [15:0] REG_LBUF_OCC = 16'h0038;
-  localparam logic [15:0] REG_ROB_PEAK = 16'h003C;
+  localparam logic [15:0] REG_ROB_OCC = 16'h003C;
   localparam logic [15:0] REG_CODE_BASE = 16'h0200;  // + code * 16
   localparam logic [15:0] REG_CODE_CFG = 16'h0000;  // offsets in a code's block
   localparam logic [15:0] REG_CODE_ORDER_LO = 16'h0004;

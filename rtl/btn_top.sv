@@ -384,7 +384,6 @@ module btn_top
   );
 
   // LOAD BUS STAGES
-  // Only the valids are reset. The payload is don't-care while no valid is set.
   if (LOAD_STAGES == 0) begin : g_load_direct
     assign load_valid = disp_load_valid;
     assign load_slot  = disp_load_slot;
@@ -468,8 +467,8 @@ module btn_top
   end
 
   // UNLOAD BUS STAGES
-  // The ROB accepts beats 1 to 4 cycles after its start pulse, so these stages
-  // plus the core's own start-to-beat latency must stay within that window.
+  // The ROB checks that beats follow its start pulse within four cycles. The
+  // core takes three, so at most one stage fits.
   if (UNLOAD_STAGES == 0) begin : g_unload_direct
     assign unload_valid  = core_unload_valid;
     assign unload_beat   = core_unload_beat;
@@ -558,6 +557,10 @@ module btn_top
   assign o_cw_tuser   = '0;
 
   // ASSERTIONS
+  if (UNLOAD_STAGES > 1) begin : g_unload_stages_check
+    $error("UNLOAD_STAGES must be 0 or 1");
+  end
+
 `ifndef SYNTHESIS
   logic [NUM_CORES-1:0] load_slot_free;
   logic [COLS_PER_BEAT*Z*9/8+TUSER_OUT_W:0] out_beat;
