@@ -37,7 +37,7 @@ SLANG_FLAGS := -Wextra -Wunassigned-variable -Wundriven-port -Wno-useless-cast \
 # analysis runs first.
 ELAB_RUNS := trx.64.8 rx2.64.8 trx.4.2 rx2.4.2 core.16.1
 
-.PHONY: all ci lint elab test model synth clean
+.PHONY: all ci lint elab test model synth synth-core synth-units clean
 
 all: ci
 
@@ -118,6 +118,19 @@ export FLOW_HOME
 synth:
 	sh syn/core/run.sh 64 4 $(abspath $(BUILD_DIR))/syn/core_z64
 	sh syn/top/run.sh trx 64 8 $(abspath $(BUILD_DIR))/syn/top_trx_z64
+
+# One core module at a time (SYN_TOP = btn_core, btn_cnu, btn_core_map, ...)
+SYN_Z ?= 16
+SYN_TOP ?= btn_core
+synth-core:
+	sh syn/core/run.sh $(SYN_Z) 4 $(abspath $(BUILD_DIR))/syn/$(SYN_TOP)_z$(SYN_Z) $(SYN_TOP)
+
+# The frame-path units at the product size, RAMs as timed black boxes
+SYN_UNITS := btn_disp btn_rob btn_ctab btn_csr
+synth-units:
+	for unit in $(SYN_UNITS); do \
+	  sh syn/units/run.sh $$unit 64 1 $(abspath $(BUILD_DIR))/syn/$$unit || exit 1; \
+	done
 
 clean:
 	rm -rf $(BUILD_DIR)

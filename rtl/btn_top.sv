@@ -8,7 +8,7 @@ module btn_top
     parameter int SLOTS = 4,
     parameter int NUM_CODES = 8,
     parameter int ROB_DEPTH = 72,
-    parameter int LOAD_STAGES = 0,  // extra registers on the load bus
+    parameter int LOAD_STAGES = 1,  // extra registers on the load bus
     parameter int UNLOAD_STAGES = 0,  // extra registers on the unload beats
     localparam int NUM_PORTS = (BUILD == BUILD_RX2) ? 2 : 1,
     localparam int LANES = (BUILD == BUILD_RX2) ? 4 * Z : 8 * Z,
@@ -467,8 +467,10 @@ module btn_top
   end
 
   // UNLOAD BUS STAGES
-  // The ROB checks that beats follow its start pulse within four cycles. The
-  // core takes three, so at most one stage fits.
+  // The ROB checks that beats follow its start pulse within four cycles, and
+  // it starts one unload per start-to-beat latency plus one. The core takes
+  // three cycles, so a stage here leaves no unload headroom over the arrival
+  // rate and backlogs after a stall drain slowly. It stays at 0 by default.
   if (UNLOAD_STAGES == 0) begin : g_unload_direct
     assign unload_valid  = core_unload_valid;
     assign unload_beat   = core_unload_beat;
