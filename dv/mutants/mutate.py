@@ -86,11 +86,11 @@ KEYWORDS = {
 # own default list.
 CORE_TEST = "core:z16_s4:all"
 TOP_TESTS = {
-    "csr": "top:trx_z16:regs",
-    "ctab": "top:trx_z16:regs",
-    "ing": "top:trx_z16:len_err",
+    "csr": "top:trx_z16_c2:regs",
+    "ctab": "top:trx_z16_c2:regs",
+    "ing": "top:trx_z16_c2:len_err",
 }
-TOP_TEST = "top:trx_z16:rates"
+TOP_TEST = "top:trx_z16_c2:rates"
 
 
 def unit_of(path):
