@@ -41,7 +41,7 @@ ELAB_RUNS := trx.64.8 rx2.64.8 trx.4.2 rx2.4.2 core.16.1
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 lint: $(addprefix lint-verilator-,$(LINT_RUNS)) $(addprefix lint-slang-,$(LINT_RUNS))
 	@echo "lint: $(words $(LINT_RUNS)) builds clean in Verilator and slang"
@@ -80,9 +80,10 @@ elab-%:
 	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p '$(elab_script)'
 
 # MUTANTS
-# Outside ci for now. Included ahead of the suites, because the top-level rules
-# find their own file as the last one read.
--include dv/mutants/mutants.mk
+# Every unit's own tests pass, so all rows of the table run in ci. Included
+# ahead of the suites, because the top-level rules find their own file as the
+# last one read.
+include dv/mutants/mutants.mk
 
 # TEST
 # The unit and top-level suites bring their own rules. Their outputs go under

@@ -284,6 +284,14 @@ Latency is counted from the cycle the last LLR of a frame is accepted to the
 cycle its last egress beat is accepted. At rate 9/10, eight iterations and full
 load with the egress always ready it is at most 400 cycles.
 
+Cores
+-----
+
+Each frame goes to the first unparked core with a free slot, searching from
+the core after the one that took the previous frame (core 0 after reset).
+Frames of a stream enter the cores in the order of their header acceptance,
+and they may finish in any order.
+
 Register map
 ------------
 

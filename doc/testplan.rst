@@ -40,6 +40,8 @@ Checks that hold in every test:
 
 - During reset, from the second reset cycle on, TREADY of every LLR port,
   PREADY and the egress TVALID are low.
+- No LLR beat, egress beat or APB access completes at a clock edge in reset,
+  the first reset edge included.
 - The egress holds TVALID, TDATA, TKEEP, TLAST and TUSER while TREADY is low.
 - APB accesses to registers outside the code table complete with no wait
   state.
@@ -47,7 +49,13 @@ Checks that hold in every test:
 
 Every run starts from random initial state (``--x-initial unique``,
 ``--x-assign unique``, ``+verilator+rand+reset+2``) with assertions on, on a
-seed derived from the test name, the build and Z.
+seed derived from the test name, the build and Z. The core count is left out
+of the seed, so a build with fewer cores runs the same stimulus.
+
+We take the first cycle after reset to be the cycle that ends at the first
+clock edge with reset released. An LLR beat offered through reset must be
+accepted at that edge. An APB access whose setup phase is in that cycle must
+complete with no wait state on a register outside the code table.
 
 Tests
 -----
@@ -85,10 +93,25 @@ reset               Reset in mid-traffic, an APB access and a first LLR beat
                     in the first cycle after reset, reset values after
                     traffic, reset during a CT_DATA write with frames in
                     flight and the egress stalled, traffic after each reset.
+reset_first         Reset while the egress streams at full rate, a CTRL write
+                    and an ID read starting in the first cycle after the
+                    reset, and a first beat on every port accepted there (its
+                    frame meets an empty map and is dropped). HDR_DROP and
+                    CTRL confirm that the beat and the write took effect.
+reset_first_setup   As reset_first, but each APB setup phase is placed in the
+                    last reset cycle, so the access phase is the first cycle
+                    after reset and must end there with no wait state.
+reset_busy          Rate 3/4 frames of random LLRs with the egress held until
+                    the buffer peak reaches 16 and CORE_STS shows every core
+                    busy. Reset then meets a CT_DATA write in its access phase
+                    with PREADY low. Every register reads its reset value,
+                    the half-written code is not valid, nothing from before
+                    the reset leaves the egress, and new traffic decodes.
 dispatch_stall      Rate 3/4 at full load: an egress stall of 600 cycles (long
-                    enough to fill the ROB and the buffer), then cores 4 to 7
-                    parked for 300 cycles. After each, LBUF_OCC must return to
-                    its pre-stall level and TREADY must stay high for the next
+                    enough to fill the ROB and the buffer), then the upper
+                    half of the cores (4 to 7 of eight) parked for 300
+                    cycles. After each, LBUF_OCC must return to its
+                    pre-stall level and TREADY must stay high for the next
                     60 cycles.
 dispatch_stall_910  The same at rate 9/10 with early termination off.
 rob_peak            Rate 3/4 at full load with one frame in 40 of random LLRs,
@@ -100,9 +123,11 @@ w3                  The rate 9/10 code whose information columns all have
 reload              A code written in random column order, used, then
                     reloaded with four rows and a disjoint block pattern and
                     used again, with no PSLVERR and readback of every cell.
-commit_wait         The egress is held until a first beat waits with TREADY
-                    low. A commit then must not land before that frame's
-                    TLAST, and the frame uses the old map.
+commit_wait         The egress is held and frames are sent one at a time until
+                    a first beat has waited 400 cycles with TREADY low, which
+                    is longer than any decode. A commit then must not land
+                    before that frame's TLAST, and the frame uses the old
+                    map.
 two_offsets         Family a (offset 1) in bank 0 and family b (offset 2) in
                     bank 1, with commits switching between them while frames
                     of both are in flight.
@@ -115,6 +140,42 @@ throughput          Rate 9/10, early termination off, eight iterations, back
                     to back, egress ready: no TREADY low cycle after the first
                     frame and every latency within 400 cycles.
 throughput_long     The same with 2,000 frames at Z = 64 (not in CI).
+commit_mid          A frame sent with 60 idle cycles between beats, and a
+                    commit written after its first beat. COMMIT_STS must show
+                    the commit pending 80 cycles later, and it must land once
+                    the frame's TLAST is accepted.
+core_turn           Frames sent one at a time, each delivered before the
+                    next. CORE_STS must show each frame in the core after the
+                    one that took the previous frame, from core 0, wrapping
+                    after the last core.
+egress_alt          RX2 only. The egress is held while both streams send
+                    frames (12 and 12, then 10 and 4, then 3 and 9), until
+                    ROB_OCC counts all of them. After release with random
+                    backpressure, the streams of the delivered frames must
+                    alternate until the shorter stream runs out.
+hdr_port            Headers whose TUSER stream is not the port's stream, with
+                    entries valid in both maps, in the other stream's map
+                    only, and in neither. Each counts in HDR_DROP of the
+                    port's stream and sets its HDR_ERR, and the other
+                    stream's count stays put. In RX2 both ports do this one
+                    at a time and then together.
+irq                 Every cause the build can raise (HDR_ERR, LEN_ERR and
+                    COMMIT per stream), each alone: IRQ_STATUS, o_irq with the
+                    cause enabled, disabled and with only other causes
+                    enabled, o_irq held as a level, W1C of other bits and of
+                    a zero value, then W1C of the cause. A cause that arrives
+                    while enabled raises o_irq.
+park_toggle         Rates 3/4, 7/8 and 9/10 at full load with early
+                    termination and 95% egress ready. CORE_PARK takes 20
+                    random masks at random times. Four times, every core is
+                    parked while a frame of random LLRs, which runs to its
+                    cap, is its stream's oldest. CORE_STS must never show a
+                    core parked without its park bit or while it is busy, and
+                    where the script polls, the parked cores must match the
+                    mask. Every frame is checked in order and bit-exact.
+park_toggle_long    The same with 120 masks (not in CI).
+reset_busy_long     reset_busy with 200 frames before and 100 after the reset
+                    (not in CI).
 ==================  ===========================================================
 
 Cover points
@@ -138,18 +199,58 @@ in a passing run.
   commit pending while a first beat waits.
 - Two offsets in flight at once, the sparse and weight-3 codes, a code reload
   with another row count.
-- Reset in mid-traffic and during an APB write.
+- Reset in mid-traffic, with the egress streaming, with every core busy and
+  the buffer full, and during a CT_DATA write held with PREADY low (printed as
+  ``reset_met_write_with_pready_low``).
+- Streams alternating at the egress, seen as ``egress_streams``.
+- Every core shown parked at least once under load, seen as
+  ``cores_seen_parked``.
 
 Running
 -------
 
-``dv/top/top.mk`` builds one simulator per build and Z with Verilator and runs
-named test lists. ``toptb-test`` runs every test at Z = 16 on both builds and
-a shorter set at Z = 64, less the known failures, which are listed per build
-and Z (``TOPTB_TRX16_FAIL`` and so on) and run by ``toptb-known-fail``.
-``toptb-long`` runs ``throughput_long``. Each target prints one line per test
-with the figures it measured and a closing ``N passed, N failed`` line, and
-exits non-zero when a test fails.
+``dv/top/top.mk`` builds one simulator per configuration with Verilator and
+runs named test lists. A configuration is named by build and Z (``trx_z16``,
+``rx2_z64``), with ``_c`` and the core count added when it is not 8
+(``trx_z16_c2``). Builds use ``TOPTB_JOBS`` compiler jobs, and the runner
+runs ``TOPTB_TEST_JOBS`` simulations at once.
+
+=====================  ========================================================
+Target                 Runs
+=====================  ========================================================
+``toptb-test``         Every test at Z = 16 on both builds and a shorter set at
+                       Z = 64, less the known failures. This is the CI target.
+``toptb-known-fail``   The known failures, listed per build and Z
+                       (``TOPTB_TRX16_FAIL`` and so on).
+``toptb-long``         ``throughput_long`` at Z = 64 and the long park and
+                       reset variants at Z = 16.
+``toptb-run``          ``TOPTB_TESTS`` on one configuration, set by
+                       ``TOPTB_CONFIG`` and ``TOPTB_CORES``.
+=====================  ========================================================
+
+For example, a two-core build at Z = 16 that runs two tests::
+
+    make -f dv/top/top.mk toptb-run TOPTB_CONFIG=trx_z16 TOPTB_CORES=2 \
+      TOPTB_TESTS="rates regs"
+
+Each target prints one line per test with the figures it measured and a
+closing ``N passed, N failed`` line, and exits non-zero when a test fails.
+
+The tests that measure a throughput or latency target (``dispatch_stall``,
+``dispatch_stall_910`` and ``throughput``) assume eight cores, because fewer
+cores cannot carry full load. Every other test runs with any core count.
 
 ``TOPTB_INIT=0`` starts the design from zero instead of random state. It is
 meant for separating a reset fault from a later one and is never used in CI.
+
+Known failures
+--------------
+
+=====================  ========================================================
+Test                   Reason
+=====================  ========================================================
+reset_first_setup      The access phase in the first cycle after reset takes
+                       one wait state on CTRL and ID, where registers outside
+                       the code table answer with none. The specification does
+                       not say whether a setup phase in reset must be seen.
+=====================  ========================================================

@@ -18,6 +18,9 @@ module btn_top_tb;
   localparam int OUT_KEEP_W = OUT_W / 8;
   localparam int FRAME_OUT_W = 3 * OUT_W;
   localparam int APB_TIMEOUT = 2000;
+  localparam logic [7:0] CORE_MASK = 8'((1 << NUM_CORES) - 1);
+  // A first beat held this long waits for the egress, because every decode ends sooner
+  localparam int STEP_HOLD = 400;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -168,14 +171,12 @@ module btn_top_tb;
   endfunction
 
   // RESET CHECKS
-  logic rst_low_r = 1'b0;
-  logic after_reset = 1'b0;  // first cycle after a reset
+  logic rst_low_r = 1'b0;  // reset sampled low at the previous edge
   logic first_fire [NUM_PORTS];
   logic first_valid [NUM_PORTS];
 
   always @(posedge clk) begin
-    rst_low_r   <= !rst_n;
-    after_reset <= rst_low_r && rst_n;
+    rst_low_r <= !rst_n;
   end
 
   // Outputs are checked from the second reset cycle on, when the reset has been sampled
@@ -187,10 +188,23 @@ module btn_top_tb;
   assert property (@(posedge clk) rst_n |-> (!enc_ready && !cw_valid))
   else fail("encoder port active in a build without an encoder");
 
+  // A handshake at any clock edge in reset, the first one included, is a transfer in reset
+  a_no_egress_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !(out_valid && out_ready))
+  else fail("egress beat transferred at a clock edge in reset");
+
+  a_no_apb_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !(psel && penable && pready))
+  else fail("APB access completed at a clock edge in reset");
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_checks
     a_ready_in_reset :
     assert property (@(posedge clk) (!rst_n && rst_low_r) |-> !in_ready[p])
     else fail($sformatf("port %0d TREADY high during reset", p));
+
+    a_no_beat_in_reset :
+    assert property (@(posedge clk) !rst_n |-> !(in_valid[p] && in_ready[p]))
+    else fail($sformatf("port %0d beat accepted at a clock edge in reset", p));
   end
 
   // EGRESS HOLD CHECK
@@ -257,6 +271,7 @@ module btn_top_tb;
   int         checked [2];
   int         mismatches = 0;
   tb_out_beat current [$];
+  int         egress_order [$];  // stream of each delivered frame since ORDER_MARK
 
   initial begin
     for (int s = 0; s < 2; s++) begin
@@ -381,6 +396,7 @@ module btn_top_tb;
       fail($sformatf("TUSER changed within a frame: %h then %h", current[0].user, out_user));
     current.push_back(beat);
     if (out_last) begin
+      egress_order.push_back(int'(out_user[0]));
       check_frame();
       current.delete();
     end else if (current.size() > 3) begin
@@ -413,7 +429,7 @@ module btn_top_tb;
         low_at_last[p] = low_count[p];
         tlast_count[p]++;
       end
-      if (after_reset) begin
+      if (rst_n && rst_low_r) begin
         first_fire[p]  <= in_valid[p] && in_ready[p];
         first_valid[p] <= in_valid[p];
       end
@@ -614,6 +630,17 @@ module btn_top_tb;
   endtask
 
   // SEQUENCER COMMANDS
+  task automatic enter_reset();
+    rst_n = 1'b0;
+    phase++;
+    current.delete();
+    for (int s = 0; s < 2; s++) begin
+      latency_queue[s].delete();
+      while (expected[s].size() > 0 && expected[s][0].phase < phase) void'(expected[s].pop_front());
+    end
+  endtask
+
+  // With during_write set, a write is started and reset is asserted in its access phase
   task automatic do_reset(int cycles, bit during_write, logic [15:0] addr, logic [31:0] data);
     if (during_write) begin
       psel    = 1'b1;
@@ -624,18 +651,47 @@ module btn_top_tb;
       pstrb   = 4'hF;
       @(negedge clk);
       penable = 1'b1;
+
+      // PREADY is sampled before the edge that would end the access
+      #0.1;
+      $display("FIGURE reset_met_write_with_pready_low %0d", !pready);
     end
-    rst_n = 1'b0;
-    phase++;
-    current.delete();
-    for (int s = 0; s < 2; s++) begin
-      latency_queue[s].delete();
-      while (expected[s].size() > 0 && expected[s][0].phase < phase) void'(expected[s].pop_front());
-    end
+    enter_reset();
     repeat (cycles) @(negedge clk);
     psel    = 1'b0;
     penable = 1'b0;
     rst_n   = 1'b1;
+  endtask
+
+  // The setup phase falls in the last reset cycle and the access phase in the first cycle after
+  task automatic reset_access(int cycles, bit write, logic [15:0] addr, logic [31:0] data,
+                              logic [31:0] mask);
+    int waits = 0;
+    enter_reset();
+    repeat (cycles - 1) @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = write ? 4'hF : 4'h0;
+    @(negedge clk);
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    forever begin
+      @(negedge clk);
+      if (apb_done_r || waits >= APB_TIMEOUT) break;
+      waits++;
+    end
+    psel    = 1'b0;
+    penable = 1'b0;
+    if (waits > 0)
+      fail($sformatf("APB access to %h in the first cycle after reset took %0d wait states", addr,
+                     waits));
+    else if (apb_err_r) fail($sformatf("APB access to %h after reset got PSLVERR", addr));
+    else if (!write && (apb_rdata_r & mask) !== (data & mask))
+      fail($sformatf("read %h in the first cycle after reset = %h, expected %h under mask %h",
+                     addr, apb_rdata_r, data, mask));
   endtask
 
   task automatic end_check(longint limit);
@@ -665,6 +721,9 @@ module btn_top_tb;
 
   int level = 0;
   longint stall_mark [NUM_PORTS];
+  int park_mask;
+  int park_reads = 0;
+  logic [7:0] parked_seen = '0;
 
   task automatic run_script();
     int fd;
@@ -749,11 +808,11 @@ module btn_top_tb;
             int done_before = frames_done[a];
             int held = 0;
             released[a] = token;
-            while (frames_done[a] == done_before && held < 16) begin
+            while (frames_done[a] == done_before && held < STEP_HOLD) begin
               @(negedge clk);
               held = first_wait_r[a] ? held + 1 : 0;
             end
-            if (held >= 16) begin
+            if (held >= STEP_HOLD) begin
               stopped = token;
               break;
             end
@@ -859,6 +918,48 @@ module btn_top_tb;
         "RSTW": begin
           void'($sscanf(line, "RSTW %d %h %h", a, b, c));
           do_reset(a, 1'b1, 16'(b), 32'(c));
+        end
+        "RSTA": begin
+          int mask;
+          void'($sscanf(line, "RSTA %d %d %h %h %h", a, b, c, d, mask));
+          reset_access(a, b[0], 16'(c), 32'(d), 32'(mask));
+        end
+        "ORDER_MARK": egress_order.delete();
+        "ALT": begin
+          // The first a frames since the mark alternate between the streams
+          string order = "";
+          void'($sscanf(line, "ALT %d", a));
+          foreach (egress_order[i]) if (i < 64) order = {order, egress_order[i] ? "1" : "0"};
+          $display("FIGURE egress_streams %s", order);
+          if (egress_order.size() < a)
+            fail($sformatf("%0d frames delivered since the mark, expected at least %0d",
+                           egress_order.size(), a));
+          for (int i = 1; i < a && i < egress_order.size(); i++)
+            if (egress_order[i] == egress_order[i-1]) begin
+              fail($sformatf("frames %0d and %0d since the mark both came from stream %0d", i - 1,
+                             i, egress_order[i]));
+              break;
+            end
+        end
+        "PARKCHK": begin
+          // No core is parked without its park bit, and none is parked while it holds a frame
+          void'($sscanf(line, "PARKCHK %d %h", a, park_mask));
+          for (int i = 0; i < a; i++) begin
+            apb_read(REG_CORE_STS, rdata, err);
+            park_reads++;
+            parked_seen |= rdata[7:0];
+            if (|(rdata[7:0] & ~8'(park_mask)))
+              fail($sformatf("CORE_STS %h shows a core parked outside CORE_PARK %h", rdata,
+                             park_mask));
+            if (|(rdata[7:0] & rdata[23:16]))
+              fail($sformatf("CORE_STS %h shows a core both parked and busy", rdata));
+            if (|(rdata[7:0] & ~CORE_MASK) || |(rdata[23:16] & ~CORE_MASK))
+              fail($sformatf("CORE_STS %h has a bit above core %0d", rdata, NUM_CORES - 1));
+          end
+        end
+        "PARKSUM": begin
+          $display("FIGURE core_sts_reads %0d", park_reads);
+          $display("FIGURE cores_seen_parked 0x%h", parked_seen);
         end
         "FIRST": begin
           void'($sscanf(line, "FIRST %d", a));

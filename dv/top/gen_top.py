@@ -179,8 +179,8 @@ class Bench:
             self.shadow[stream][index] = word
 
     def invalidate(self, stream, index):
-        """Clear VALID. MAX_ITER stays 1 because a MAX_ITER of 0 gets PSLVERR even here."""
-        word = mcs_word(0, 0, max_iter=1, valid=False)
+        """Clear the entry with a zero write."""
+        word = 0
         self.write(MCS_SHADOW + 64 * stream + 4 * index, word)
         self.shadow[stream][index] = word
 

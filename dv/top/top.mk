@@ -2,60 +2,72 @@ TOPTB_MK := $(abspath $(lastword $(MAKEFILE_LIST)))
 TOPTB_ROOT := $(abspath $(dir $(TOPTB_MK))/../..)
 TOPTB_BUILD ?= $(TOPTB_ROOT)/build/toptb
 TOPTB_JOBS ?= $(shell nproc)
+TOPTB_TEST_JOBS ?= $(TOPTB_JOBS)
 VERILATOR ?= verilator
 PYTHON ?= python3
+
+# CONFIGURATIONS
+# A configuration is build_zZ with _cN added for a core count N other than 8
+# (trx_z16, rx2_z64, trx_z16_c2)
+TOPTB_CONFIG ?= trx_z16
+TOPTB_CORES ?= 8
+TOPTB_NAME = $(TOPTB_CONFIG)$(if $(filter-out 8,$(TOPTB_CORES)),_c$(TOPTB_CORES))
+TOPTB_TESTS ?= regs rates
 
 # TEST LISTS
 # Each build and Z has a list that is expected to pass and a list of known failures
 TOPTB_Z16_TESTS := regs rates rates_noet rates_gaps hdr_err len_err abort reset \
   dispatch_stall dispatch_stall_910 rob_peak w3 reload commit_wait two_offsets sparse \
-  commit_switch erasure throughput
-TOPTB_Z64_TESTS := regs rates len_err commit_wait throughput
+  commit_switch erasure throughput hdr_port irq park_toggle reset_busy reset_first \
+  commit_mid core_turn
+TOPTB_RX2_ONLY := egress_alt
+TOPTB_Z64_TESTS := regs rates len_err commit_wait throughput reset_first
 TOPTB_TRX16_TESTS ?= $(filter-out $(TOPTB_TRX16_FAIL),$(TOPTB_Z16_TESTS))
-TOPTB_RX216_TESTS ?= $(filter-out $(TOPTB_RX216_FAIL),$(TOPTB_Z16_TESTS))
+TOPTB_RX216_TESTS ?= $(filter-out $(TOPTB_RX216_FAIL),$(TOPTB_Z16_TESTS) $(TOPTB_RX2_ONLY))
 TOPTB_TRX64_TESTS ?= $(filter-out $(TOPTB_TRX64_FAIL),$(TOPTB_Z64_TESTS))
-TOPTB_RX264_TESTS ?= $(filter-out $(TOPTB_RX264_FAIL),$(TOPTB_Z64_TESTS))
-# Each of these stops at the first clock edge of reset on a RAM wrapper
-# address assertion, which depends on the random initial state of the seed
-TOPTB_TRX16_FAIL ?= regs rates rates_noet hdr_err abort reset dispatch_stall rob_peak w3 \
-  reload commit_wait two_offsets sparse throughput
-TOPTB_RX216_FAIL ?= regs rates_noet rates_gaps hdr_err reset dispatch_stall \
-  dispatch_stall_910 rob_peak w3 reload commit_wait two_offsets commit_switch erasure
-TOPTB_TRX64_FAIL ?= regs rates len_err commit_wait
-TOPTB_RX264_FAIL ?= rates len_err commit_wait
+TOPTB_RX264_TESTS ?= $(filter-out $(TOPTB_RX264_FAIL),$(TOPTB_Z64_TESTS) $(TOPTB_RX2_ONLY))
+# The access phase in the first cycle after reset takes a wait state when its
+# setup phase fell in reset, and the specification leaves that case open
+TOPTB_TRX16_FAIL ?= reset_first_setup
+TOPTB_RX216_FAIL ?= reset_first_setup
+TOPTB_TRX64_FAIL ?=
+TOPTB_RX264_FAIL ?=
+
+# Longer variants, run outside CI
 TOPTB_LONG_TESTS ?= throughput_long
+TOPTB_LONG16_TESTS ?= park_toggle_long reset_busy_long
 
 # Random initial state (2) is the rule, and 0 (all zero) is for diagnosis only
 TOPTB_INIT ?= 2
 
-TOPTB_SOURCES := $(wildcard $(TOPTB_ROOT)/rtl/*.sv) $(TOPTB_ROOT)/dv/top/btn_tb_pkg.sv \
-  $(TOPTB_ROOT)/dv/top/btn_top_tb.sv
+TOPTB_SOURCES := $(wildcard $(TOPTB_ROOT)/rtl/*.sv) $(wildcard $(TOPTB_ROOT)/rtl/*.f) \
+  $(TOPTB_ROOT)/dv/top/btn_tb_pkg.sv $(TOPTB_ROOT)/dv/top/btn_top_tb.sv
 TOPTB_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --top-module btn_top_tb \
   -j $(TOPTB_JOBS)
 TOPTB_OUT = $(abspath $(TOPTB_BUILD))
 TOPTB_BIN = $(TOPTB_OUT)/$(1)/obj/btn_top_tb
-TOPTB_SUBMAKE = $(MAKE) -f $(TOPTB_MK) TOPTB_BUILD=$(TOPTB_OUT) VERILATOR=$(VERILATOR) \
+TOPTB_SUBMAKE = $(MAKE) -f $(TOPTB_MK) TOPTB_BUILD=$(TOPTB_OUT) VERILATOR="$(VERILATOR)" \
   TOPTB_JOBS=$(TOPTB_JOBS)
 TOPTB_RUN = cd $(TOPTB_ROOT)/dv/top && $(PYTHON) top_tests.py --build-dir $(TOPTB_OUT) \
-  --init $(TOPTB_INIT)
+  --init $(TOPTB_INIT) --jobs $(TOPTB_TEST_JOBS)
 
-.PHONY: toptb-test toptb-known-fail toptb-long toptb-bins
+.PHONY: toptb-test toptb-known-fail toptb-long toptb-bins toptb-run
 
-# SIMULATOR BUILDS (trx or rx2, Z = 16 or 64)
-$(TOPTB_OUT)/trx_z%/obj/btn_top_tb: $(TOPTB_SOURCES) $(TOPTB_ROOT)/rtl/btn_trx.f
-	mkdir -p $(TOPTB_OUT)/trx_z$*
-	cd $(TOPTB_ROOT) && $(VERILATOR) $(TOPTB_FLAGS) -GZ=$* -F rtl/btn_trx.f \
-	  dv/top/btn_tb_pkg.sv dv/top/btn_top_tb.sv --Mdir $(TOPTB_OUT)/trx_z$*/obj \
-	  -o btn_top_tb > $(TOPTB_OUT)/trx_z$*/build.log 2>&1 || \
-	  (tail -40 $(TOPTB_OUT)/trx_z$*/build.log; exit 1)
+# SIMULATOR BUILDS
+# The stem is the configuration name, split here into build, Z and core count
+toptb_words = $(subst _, ,$*)
+toptb_build = $(word 1,$(toptb_words))
+toptb_z = $(patsubst z%,%,$(word 2,$(toptb_words)))
+toptb_cores = $(or $(patsubst c%,%,$(word 3,$(toptb_words))),8)
 
-$(TOPTB_OUT)/rx2_z%/obj/btn_top_tb: $(TOPTB_SOURCES) $(TOPTB_ROOT)/rtl/btn_rx2.f
-	mkdir -p $(TOPTB_OUT)/rx2_z$*
-	cd $(TOPTB_ROOT) && $(VERILATOR) $(TOPTB_FLAGS) -GZ=$* -DTB_RX2 -F rtl/btn_rx2.f \
-	  dv/top/btn_tb_pkg.sv dv/top/btn_top_tb.sv --Mdir $(TOPTB_OUT)/rx2_z$*/obj \
-	  -o btn_top_tb > $(TOPTB_OUT)/rx2_z$*/build.log 2>&1 || \
-	  (tail -40 $(TOPTB_OUT)/rx2_z$*/build.log; exit 1)
+$(TOPTB_OUT)/%/obj/btn_top_tb: $(TOPTB_SOURCES)
+	mkdir -p $(TOPTB_OUT)/$*
+	cd $(TOPTB_ROOT) && $(VERILATOR) $(TOPTB_FLAGS) -GZ=$(toptb_z) \
+	  -GNUM_CORES=$(toptb_cores) $(if $(filter rx2,$(toptb_build)),-DTB_RX2) \
+	  -F rtl/btn_$(toptb_build).f dv/top/btn_tb_pkg.sv dv/top/btn_top_tb.sv \
+	  --Mdir $(TOPTB_OUT)/$*/obj -o btn_top_tb > $(TOPTB_OUT)/$*/build.log 2>&1 || \
+	  (tail -40 $(TOPTB_OUT)/$*/build.log; exit 1)
 
 # A build that fails leaves no binary, and the runner then fails its tests
 toptb-bins:
@@ -71,5 +83,12 @@ toptb-known-fail: toptb-bins
 	  --run trx_z64 $(TOPTB_TRX64_FAIL) --run rx2_z64 $(TOPTB_RX264_FAIL)
 
 toptb-long:
-	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z64)
-	$(TOPTB_RUN) --run trx_z64 $(TOPTB_LONG_TESTS)
+	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z64) $(call TOPTB_BIN,trx_z16) \
+	  $(call TOPTB_BIN,rx2_z16)
+	$(TOPTB_RUN) --run trx_z64 $(TOPTB_LONG_TESTS) --run trx_z16,rx2_z16 $(TOPTB_LONG16_TESTS)
+
+# One configuration and a named list, for example
+# make -f dv/top/top.mk toptb-run TOPTB_CONFIG=trx_z16 TOPTB_CORES=2 TOPTB_TESTS="rates regs"
+toptb-run:
+	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,$(TOPTB_NAME))
+	$(TOPTB_RUN) --run $(TOPTB_NAME) $(TOPTB_TESTS)

@@ -3,6 +3,7 @@ import subprocess
 import sys
 import time
 import zlib
+from concurrent.futures import ProcessPoolExecutor
 from pathlib import Path
 
 import numpy as np
@@ -81,6 +82,15 @@ def traffic(tb, frames, entries=range(16), ebn0=(2.0, 5.0), gaps=False, kinds=No
             gap = int(tb.rng.integers(0, 12)) if gaps and tb.rng.random() < 0.4 else 0
             beat_gap = int(tb.rng.integers(0, 3)) if gaps and tb.rng.random() < 0.2 else 0
             tb.frame(port, entry, kind, float(tb.rng.uniform(*ebn0)), gap=gap, beat_gap=beat_gap)
+
+
+def all_cores(tb):
+    return (1 << tb.cores) - 1
+
+
+def upper_cores(tb):
+    """The upper half of the cores (4 to 7 of eight)."""
+    return all_cores(tb) & ~((1 << (tb.cores // 2)) - 1)
 
 
 def id_value(tb):
@@ -218,6 +228,10 @@ def t_regs(tb):
             h = int(code.shifts[r, c])
             tb.read(ct_addr(1, r, c), h if h >= 0 else NO_BLOCK)
 
+    # An unused word of a code block is refused
+    tb.read(code_addr(0, 12), 0, 0, err=1)
+    tb.write(code_addr(0, 12), 0, err=1)
+
     tb.note("MCS checks")
     base = MCS_SHADOW + 64
     tb.write(base, mcs_word(0, 1, shorten=4), err=1)
@@ -225,10 +239,12 @@ def t_regs(tb):
     tb.write(base, mcs_word(0, 1, max_iter=0), err=1)
     tb.write(base, mcs_word(0, 1, max_iter=9), err=1)
     tb.write(base, mcs_word(0, 1) | 1 << 21, err=1)
-    tb.write(base, 0, err=1)
     tb.read(base, 0)
     tb.write(base, mcs_word(0, 1, shorten=16 * tb.z, max_iter=8))
     tb.read(base, mcs_word(0, 1, shorten=16 * tb.z, max_iter=8))
+    # Field checks apply only with VALID set, so a zero write clears the entry
+    tb.write(base, 0)
+    tb.read(base, 0)
 
     tb.note("commit of a map naming the open bank closes it")
     for e in range(16):
@@ -559,7 +575,7 @@ def t_dispatch_stall(tb, rate="34", frames=600, ebn0=(4.0, 5.0)):
     tb.idle(60)
     for p in range(tb.ports):
         tb.cmd(f"STALLS {p} 0")
-    tb.write(CORE_PARK, 0xF0 & ((1 << tb.cores) - 1))
+    tb.write(CORE_PARK, upper_cores(tb))
     tb.idle(300)
     tb.cmd(f"PRINT lbuf_occ_while_parked {LBUF_OCC:x}")
     tb.write(CORE_PARK, 0)
@@ -857,6 +873,421 @@ def t_throughput_long(tb):
     t_throughput(tb, 2000)
 
 
+def t_egress_alt(tb):
+    """RX2: with both streams' frames waiting at a stalled egress, delivery alternates."""
+    tb.open(0)
+    load_rates(tb, 0, "a", ("910", "34"))
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0)
+        tb.entry(s, 1, 0, 1, shorten=8 * tb.z, punct=True)
+    commit_all(tb)
+    tb.set_ctrl(True)
+    for counts in ((12, 12), (10, 4), (3, 9)):
+        tb.note(f"egress stalled with {counts[0]} and {counts[1]} frames waiting")
+        tb.cmd("HOLD 1")
+        for p in range(tb.ports):
+            tb.hold(p)
+            for _ in range(counts[p]):
+                tb.frame(p, int(tb.rng.integers(0, 2)), "awgn", float(tb.rng.uniform(3.0, 5.0)))
+            tb.release(p)
+        for p in range(tb.ports):
+            tb.wait_sent(p)
+        tb.idle(1500)
+        tb.read(ROB_OCC, sum(counts), 0xFF)
+        tb.cmd("ORDER_MARK")
+        tb.backpressure(60, 0, 0)
+        tb.cmd("HOLD 0")
+        for s in streams(tb):
+            tb.wait_out(s)
+        tb.cmd(f"ALT {2 * min(counts)}")
+        tb.backpressure(100, 0, 0)
+    tb.end()
+
+
+def t_hdr_port(tb):
+    """A stream-mismatch header counts against the port's own stream."""
+    tb.open(0)
+    load_rates(tb, 0, "a", ("910", "45"))
+    tb.close()
+    # Entry 7 is valid in stream 1 only, entry 3 in both
+    for s in range(2):
+        tb.entry(s, 3, 0, 0)
+        tb.entry(s, 5, 0, 1, punct=True)
+    tb.entry(1, 7, 0, 1)
+    tb.write(COMMIT, 3)
+    tb.active = [list(tb.shadow[0]), list(tb.shadow[1])]
+    tb.poll(COMMIT_STS, 0, 3)
+    tb.set_ctrl(True)
+    tb.write(IRQ_STATUS, 0x3F)
+    tb.read(IRQ_STATUS, 0)
+    drops = [0, 0]
+    for port in range(tb.ports):
+        own = tb.port_stream(port)
+        tb.note(f"mismatched headers on port {port}")
+        tb.hold(port)
+        tb.frame(port, 3, "awgn", 4.0)
+        for entry in (3, 7, 5):
+            tb.frame(port, entry, "random", stream=1 - own)
+            drops[own] += 1
+        tb.frame(port, 5, "awgn", 4.0)
+        tb.release(port)
+        tb.wait_sent(port)
+        tb.wait_out(own)
+        tb.read(HDR_DROP[own], drops[own])
+        tb.read(HDR_DROP[1 - own], drops[1 - own])
+        irq = sum(1 << s for s in range(2) if drops[s])
+        tb.read(IRQ_STATUS, irq)
+    if tb.ports > 1:
+        tb.note("mismatched headers on both ports at once")
+        for port in range(2):
+            tb.hold(port)
+            for rnd in range(4):
+                tb.frame(port, 3, "random", stream=1 - port)
+                tb.frame(port, 5 if rnd % 2 else 3, "awgn", 4.0)
+                drops[port] += 1
+            tb.release(port)
+        tb.end()
+        for s in range(2):
+            tb.read(HDR_DROP[s], drops[s])
+    else:
+        tb.end()
+        tb.read(HDR_DROP[1], 0)
+    tb.read(LEN_ERR[0], 0)
+    tb.read(LEN_ERR[1], 0)
+
+
+def t_irq(tb):
+    """IRQ causes, W1C and the level of o_irq against IRQ_ENABLE."""
+    standard_setup(tb)
+    status = sum(1 << (4 + s) for s in streams(tb))
+    tb.note("commit causes from the setup")
+    tb.read(IRQ_STATUS, status)
+    tb.cmd("IRQ 0")
+    for bit in range(6):
+        tb.write(IRQ_ENABLE, 1 << bit)
+        tb.cmd(f"IRQ {int(status >> bit & 1)}")
+    tb.write(IRQ_ENABLE, 0x3F ^ status)
+    tb.cmd("IRQ 0")
+    tb.write(IRQ_ENABLE, 0x3F)
+    tb.cmd("IRQ 1")
+    tb.idle(100)
+    tb.cmd("IRQ 1")
+    tb.write(IRQ_STATUS, 0)
+    tb.write(IRQ_STATUS, 0x3F ^ status)
+    tb.read(IRQ_STATUS, status)
+    tb.cmd("IRQ 1")
+    for bit in range(6):
+        if status >> bit & 1:
+            tb.write(IRQ_STATUS, 1 << bit)
+            status &= ~(1 << bit)
+            tb.read(IRQ_STATUS, status)
+            tb.cmd(f"IRQ {int(status != 0)}")
+
+    def cause(bit, trigger):
+        tb.write(IRQ_ENABLE, 0x3F ^ (1 << bit))
+        trigger()
+        tb.read(IRQ_STATUS, 1 << bit)
+        tb.cmd("IRQ 0")
+        tb.write(IRQ_ENABLE, 1 << bit)
+        tb.cmd("IRQ 1")
+        tb.idle(50)
+        tb.cmd("IRQ 1")
+        tb.write(IRQ_ENABLE, 0)
+        tb.cmd("IRQ 0")
+        tb.read(IRQ_STATUS, 1 << bit)
+        tb.write(IRQ_ENABLE, 0x3F)
+        tb.cmd("IRQ 1")
+        tb.write(IRQ_STATUS, 0x3F ^ (1 << bit))
+        tb.cmd("IRQ 1")
+        tb.write(IRQ_STATUS, 1 << bit)
+        tb.cmd("IRQ 0")
+        tb.read(IRQ_STATUS, 0)
+
+    for port in range(tb.ports):
+        own = tb.port_stream(port)
+
+        def header(port=port, own=own):
+            tb.hold(port)
+            tb.frame(port, 0, "random", stream=1 - own)
+            tb.release(port)
+            tb.wait_sent(port)
+            tb.idle(10)
+
+        def length(port=port, own=own):
+            tb.hold(port)
+            tb.frame(port, 1, "awgn", 4.0, error="early")
+            tb.release(port)
+            tb.wait_out(own)
+
+        def commit(own=own):
+            tb.entry(own, 2, 0, 3, max_iter=4)
+            tb.commit(own)
+
+        tb.note(f"causes of stream {own}")
+        cause(own, header)
+        cause(2 + own, length)
+        cause(4 + own, commit)
+    if tb.build == "trx":
+        tb.note("transmit stream commit")
+        cause(5, lambda: (tb.entry(1, 0, 0, 0), tb.commit(1)))
+
+    tb.note("a cause while enabled raises the output")
+    tb.write(IRQ_ENABLE, 0x3F)
+    tb.cmd("IRQ 0")
+    tb.hold(0)
+    tb.frame(0, 0, "awgn", 4.0, error="late")
+    tb.release(0)
+    tb.wait_out(0)
+    tb.cmd("IRQ 1")
+    tb.read(IRQ_STATUS, 1 << 2)
+    tb.write(IRQ_STATUS, 1 << 2)
+    tb.cmd("IRQ 0")
+    tb.end()
+
+
+def t_park_toggle(tb, toggles=20, chunk=40):
+    """CORE_PARK toggled at random under full load, with cores holding a stream's oldest frame.
+
+    Traffic is cut into chunks released two steps ahead, so the ports stay busy.
+    A chunk that starts with a frame of random LLRs, which runs to its cap,
+    lets a step park every core while that frame is its stream's oldest.
+    """
+    tb.open(0)
+    load_rates(tb, 0, "a", ("34", "910", "78"))
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0)
+        tb.entry(s, 1, 0, 1)
+        tb.entry(s, 2, 0, 2, shorten=8 * tb.z, punct=True)
+    commit_all(tb)
+    tb.set_ctrl(True)
+    tb.backpressure(95, 0, 0)
+    every = all_cores(tb)
+    oldest_steps = [k for k in range(toggles) if k % 5 == 3]
+    tokens = []
+    slow_index = {}
+    for c in range(toggles + 2):
+        tokens.append([tb.hold(p) for p in range(tb.ports)])
+        for p in range(tb.ports):
+            for i in range(chunk):
+                if i == 0 and c - 2 in oldest_steps:
+                    slow_index[(c - 2, p)] = tb.frame_count[p]
+                    tb.frame(p, 0, "random", token=tokens[c][p])
+                elif i == chunk // 2:
+                    tb.frame(p, 0, "random", token=tokens[c][p])
+                else:
+                    tb.frame(p, int(tb.rng.integers(0, 3)), "awgn",
+                             float(tb.rng.uniform(3.0, 5.0)), token=tokens[c][p])
+    for c in range(2):
+        for p in range(tb.ports):
+            tb.release(p, tokens[c][p])
+    for k in range(toggles):
+        for p in range(tb.ports):
+            tb.release(p, tokens[k + 2][p])
+        if k in oldest_steps:
+            port = int(tb.rng.integers(0, tb.ports))
+            index = slow_index[(k, port)]
+            tb.note(f"park every core while frame {index} of port {port} decodes")
+            tb.cmd(f"WAIT_SRC {port} {index + 1} 200000")
+            tb.idle(int(tb.rng.integers(10, 40)))
+            mask = every
+        else:
+            # Every core is parked only in the steps above, so the sources never wait for good
+            tb.idle(int(tb.rng.integers(20, 150)))
+            mask = int(tb.rng.integers(0, every))
+        tb.write(CORE_PARK, mask)
+        tb.cmd(f"PARKCHK {int(tb.rng.integers(2, 6))} {mask:x}")
+        if mask == every or k % 4 == 0:
+            tb.poll(CORE_STS, mask, 0xFF, 4000)
+            tb.cmd(f"PARKCHK 2 {mask:x}")
+    tb.write(CORE_PARK, 0)
+    tb.cmd("PARKCHK 2 0")
+    tb.end(60000)
+    tb.read(CORE_STS, 0)
+    tb.cmd("PARKSUM")
+    for p in range(tb.ports):
+        tb.cmd(f"TPUT {p} 1000000")
+
+
+def t_park_toggle_long(tb):
+    t_park_toggle(tb, toggles=120)
+
+
+def t_reset_first(tb, setup_in_reset=False):
+    """Accesses and first beats in the first cycle after reset, from mid-traffic.
+
+    An APB access starts with its setup phase in the first cycle after reset.
+    With setup_in_reset, the setup phase falls in the last reset cycle instead
+    and the access phase must end in the first cycle after reset.
+    """
+    standard_setup(tb)
+    tb.backpressure(100, 0, 0)
+    for p in range(tb.ports):
+        tb.hold(p)
+    traffic(tb, 20, entries=range(4))
+    for p in range(tb.ports):
+        tb.release(p)
+    tb.cmd("WAIT_OUT 0 3 30000")
+
+    tb.note("reset with the egress streaming, CTRL written in the first cycle after")
+    first = [tb.hold(p) for p in range(tb.ports)]
+    for p in range(tb.ports):
+        tb.release(p, first[p])
+    if setup_in_reset:
+        tb.cmd(f"RSTA 4 1 {CTRL:x} 1 0")
+        tb.phase += 1
+        tb.clear_state()
+    else:
+        tb.reset(4)
+        tb.write(CTRL, 1)
+    tb.et = True
+    for p in range(tb.ports):
+        tb.cmd(f"FIRST {p}")
+    tb.read(CTRL, 1)
+    # The first beat after reset meets an empty map, so its frame is dropped
+    for p in range(tb.ports):
+        tb.frame(p, 0, "random", token=first[p])
+    for p in range(tb.ports):
+        tb.wait_sent(p)
+    for s in streams(tb):
+        tb.read(HDR_DROP[s], 1)
+
+    tb.note("ID read in the first cycle after a second reset")
+    if setup_in_reset:
+        tb.cmd(f"RSTA 3 0 {ID:x} {id_value(tb):x} ffffffff")
+        tb.phase += 1
+        tb.clear_state()
+    else:
+        tb.reset(3)
+        tb.read(ID, id_value(tb))
+    tb.read(CTRL, 0)
+    tb.read(HDR_DROP[0], 0)
+
+    tb.note("traffic after the resets")
+    standard_setup(tb)
+    tb.backpressure(70, 0, 0)
+    for p in range(tb.ports):
+        tb.hold(p)
+    traffic(tb, 10)
+    for p in range(tb.ports):
+        tb.release(p)
+    tb.end()
+
+
+def t_reset_first_setup(tb):
+    t_reset_first(tb, setup_in_reset=True)
+
+
+def t_reset_busy(tb, frames=80, after=12):
+    """Reset with every core slot and buffer slot busy, the egress stalled and a table write in flight."""
+    tb.open(0)
+    load_rates(tb, 0, "a", ("34",))
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0)
+    commit_all(tb)
+    tb.set_ctrl(False)
+    tb.cmd("HOLD 1")
+    for p in range(tb.ports):
+        tb.hold(p)
+        for _ in range(frames):
+            tb.frame(p, 0, "random")
+    for p in range(tb.ports):
+        tb.release(p)
+    tb.poll(LBUF_OCC, 16 << 16, 0x1F << 16, 20000)
+    tb.read(CORE_STS, all_cores(tb) << 16, 0xFF << 16)
+    tb.open(1)
+    code = codes.load_code("b", "34", tb.z)
+    tb.write(code_addr(2), code.rows | code.offset << 4)
+    tb.write(code_addr(2, 4), 0x3210)
+    for c in range(12):
+        if code.shifts[0, c] >= 0:
+            tb.write(ct_addr(2, 0, c), int(code.shifts[0, c]))
+    tb.reset(3, during_write=(ct_addr(2, 1, 0), 5))
+    tb.cmd("HOLD 0")
+    tb.backpressure(100, 0, 0)
+    tb.idle(300)
+
+    tb.note("state after the reset")
+    for addr, value in [(CTRL, 0), (CT_WSEL, 2), (COMMIT, 0), (COMMIT_STS, 0), (IRQ_STATUS, 0),
+                        (IRQ_ENABLE, 0), (HDR_DROP[0], 0), (HDR_DROP[1], 0), (LEN_ERR[0], 0),
+                        (LEN_ERR[1], 0), (CORE_PARK, 0), (CORE_STS, 0), (LBUF_OCC, 0),
+                        (ROB_OCC, 0)]:
+        tb.read(addr, value)
+    for s in range(2):
+        tb.read(MCS_SHADOW + 64 * s, 0)
+        tb.read(MCS_ACTIVE + 64 * s, 0)
+    tb.open(1)
+    tb.read(code_addr(2), 0)
+    tb.read(ct_addr(2, 0, 0), 0, 0, err=1)
+    tb.close()
+    tb.open(0)
+    tb.read(code_addr(0), 0)
+    tb.close()
+
+    tb.note("traffic after the reset")
+    standard_setup(tb)
+    tb.backpressure(80, 0, 0)
+    for p in range(tb.ports):
+        tb.hold(p)
+    traffic(tb, after)
+    for p in range(tb.ports):
+        tb.release(p)
+    tb.end()
+
+
+def t_reset_busy_long(tb):
+    t_reset_busy(tb, frames=200, after=100)
+
+
+def t_commit_mid(tb):
+    """A commit written mid-frame stays pending through the frame's middle beats."""
+    tb.open(0)
+    load_rates(tb, 0, "a", ("910",))
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0)
+    commit_all(tb)
+    tb.poll(COMMIT_STS, 0, 0x3, 200)
+    stream = tb.port_stream(0)
+    tb.hold(0)
+    tb.frame(0, 0, "awgn", 4.0, beat_gap=60)
+    tb.release(0)
+    tb.idle(20)
+    tb.write(COMMIT, 1 << stream)
+    tb.idle(80)
+    tb.read(COMMIT_STS, 1 << stream, 1 << stream)
+    tb.wait_sent(0)
+    tb.active[stream] = list(tb.shadow[stream])
+    tb.poll(COMMIT_STS, 0, 1 << stream, 200)
+    tb.hold(0)
+    tb.frame(0, 0, "awgn", 4.0)
+    tb.release(0)
+    tb.end()
+
+
+def t_core_turn(tb):
+    """Isolated frames go to the cores in turn, seen in CORE_STS busy bits."""
+    tb.open(0)
+    load_rates(tb, 0, "a", ("910",))
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0, max_iter=8)
+    commit_all(tb)
+    tb.set_ctrl(False)
+    for k in range(tb.cores + 1):
+        tb.hold(0)
+        tb.frame(0, 0, "awgn", 4.0)
+        tb.release(0)
+        tb.idle(40)
+        core = k % tb.cores
+        tb.read(CORE_STS, 1 << (16 + core), 0xFF << 16)
+        tb.wait_out(tb.port_stream(0))
+        tb.idle(20)
+    tb.end()
+
+
 TESTS = {
     "regs": t_regs,
     "rates": t_rates,
@@ -877,7 +1308,18 @@ TESTS = {
     "commit_switch": t_commit_switch,
     "erasure": t_erasure,
     "throughput": t_throughput,
+    "commit_mid": t_commit_mid,
+    "core_turn": t_core_turn,
     "throughput_long": t_throughput_long,
+    "egress_alt": t_egress_alt,
+    "hdr_port": t_hdr_port,
+    "irq": t_irq,
+    "park_toggle": t_park_toggle,
+    "park_toggle_long": t_park_toggle_long,
+    "reset_first": t_reset_first,
+    "reset_first_setup": t_reset_first_setup,
+    "reset_busy": t_reset_busy,
+    "reset_busy_long": t_reset_busy_long,
 }
 
 
@@ -887,9 +1329,20 @@ def seed_of(name, build, z):
     return zlib.crc32(f"{name}-{build}-{z}".encode()) & 0x7FFFFFFF
 
 
-def run_one(name, build, z, binary, folder, init="2"):
+def parse_config(config):
+    """trx_z16 or rx2_z64_c2 as (build, Z, cores)."""
+    parts = config.split("_")
+    if len(parts) not in (2, 3) or parts[0] not in ("trx", "rx2") or not parts[1].startswith("z"):
+        raise ValueError(f"bad configuration {config}")
+    cores = int(parts[2][1:]) if len(parts) == 3 else 8
+    return parts[0], int(parts[1][1:]), cores
+
+
+def run_one(name, config, binary, folder, init="2"):
+    build, z, cores = parse_config(config)
+    # The seed leaves out the core count, so a reduced build sees the same stimulus
     seed = seed_of(name, build, z)
-    tb = Bench(build, z, seed)
+    tb = Bench(build, z, seed, cores)
     TESTS[name](tb)
     tb.write_files(folder)
     log = folder / "sim.log"
@@ -905,41 +1358,52 @@ def run_one(name, build, z, binary, folder, init="2"):
     return passed, figures, errors
 
 
+def run_task(root, config, name, init):
+    start = time.time()
+    binary = root / config / "obj" / "btn_top_tb"
+    folder = root / config / "tests" / name
+    if not binary.exists():
+        ok, figures, errors = False, [], [f"no simulator binary {binary}"]
+    elif name not in TESTS:
+        ok, figures, errors = False, [], [f"no test named {name}"]
+    else:
+        try:
+            ok, figures, errors = run_one(name, config, binary, folder, init)
+        except Exception as exc:  # a test that cannot be generated fails
+            ok, figures, errors = False, [], [f"generation failed: {exc!r}"]
+    return ok, figures, errors, time.time() - start
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build-dir", required=True)
     parser.add_argument("--init", default="2",
                         help="initial state, 2 (random, the default) or 0 (zero, for diagnosis)")
+    parser.add_argument("--jobs", type=int, default=1, help="simulations run at once")
     parser.add_argument("--run", nargs="+", action="append", required=True,
                         metavar="CONFIGS TEST",
-                        help="comma-separated configs (trx_z16, rx2_z64, ...) then tests")
+                        help="comma-separated configs (trx_z16, rx2_z64, trx_z16_c2) then tests")
     args = parser.parse_args()
     root = Path(args.build_dir)
+    tasks = [(config, name) for group in args.run for config in group[0].split(",")
+             for name in group[1:]]
     passed = failed = 0
-    for group in args.run:
-        for config in group[0].split(","):
-            build, ztext = config.split("_z")
-            binary = root / config / "obj" / "btn_top_tb"
-            for name in group[1:]:
-                start = time.time()
-                folder = root / config / "tests" / name
-                if not binary.exists():
-                    ok, figures, errors = False, [], [f"no simulator binary {binary}"]
-                else:
-                    try:
-                        ok, figures, errors = run_one(name, build, int(ztext), binary, folder,
-                                                            args.init)
-                    except Exception as exc:  # a test that cannot be generated fails
-                        ok, figures, errors = False, [], [f"generation failed: {exc!r}"]
-                passed += ok
-                failed += not ok
-                print(f"{'PASS' if ok else 'FAIL'} {config} {name} ({time.time() - start:.0f} s)")
-                for line in figures:
-                    print(f"    {line}")
-                for line in errors[:6]:
-                    print(f"    {line}")
-                sys.stdout.flush()
-    print(f"{passed} passed, {failed} failed")
+    start = time.time()
+    with ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_task, root, config, name, args.init)
+                   for config, name in tasks]
+        # Results are printed in list order, so logs compare line by line
+        for (config, name), future in zip(tasks, futures):
+            ok, figures, errors, seconds = future.result()
+            passed += ok
+            failed += not ok
+            print(f"{'PASS' if ok else 'FAIL'} {config} {name} ({seconds:.0f} s)")
+            for line in figures:
+                print(f"    {line}")
+            for line in errors[:6]:
+                print(f"    {line}")
+            sys.stdout.flush()
+    print(f"{passed} passed, {failed} failed in {time.time() - start:.0f} s")
     return 1 if failed else 0
 
 

@@ -1,0 +1,129 @@
+# Batanes-LDPC
+
+Batanes-LDPC is a run-time-programmable quasi-cyclic LDPC decoder for a
+D-band backhaul modem, in SystemVerilog. Codewords have 40 block columns of
+lifting Z = 64 (2,560 bits) at rates 3/4 to 9/10. Eight layered offset
+min-sum cores of four interleaved frames each decode up to 32 frames at once,
+and frames leave in order per stream. Firmware loads codes into two code-table
+banks over APB4 and switches between them with commits at frame boundaries.
+
+```
+             +---------+   words    +----------+  heads   +----------+  load bus  +---------------+
+ LLR AXIS -->| btn_ing |----------->| btn_lbuf |--------->| btn_disp |===========>| btn_core x 8  |
+ (1 or 2)    +---------+            +----------+          +----------+            | (btn_cnu)     |
+                  | ref +1, frame boundary                  |  rows  | entry      +---------------+
+                  v                                         v        v                    | unload bus
+ APB4 ---> +---------+  register bus  +----------+ <--------+   +---------+ <------------+
+ IRQ  <--- | btn_csr |<-------------->| btn_ctab | <-- ref -1 --| btn_rob |--> egress AXIS
+           +---------+                +----------+              +---------+
+```
+
+Two builds are shipped as their own top modules: `btn_trx` (one 8Z-lane LLR
+port, egress, and the encoder ports) and `btn_rx2` (two 4Z-lane LLR ports
+sharing the cores, egress). The ports, registers, frame formats and the
+bit-exact decoding rules are in [doc/interface.rst](doc/interface.rst), the
+internal buses and pipelines in [doc/architecture.rst](doc/architecture.rst).
+
+## Features
+
+- Ingress with header lookup, saturation, shortening and puncturing
+  insertion, length-error handling, abort, and five 8Z-LLR words a frame with
+  no gap between frames.
+- A 16-frame LLR buffer in two word-parity banks, and three-cycle loads of a
+  frame and its code rows into a free core slot.
+- Layered offset min-sum cores: four interleaved slots, 8-bit APP kept in the
+  shifted domain, compressed 6-bit check messages in two one-port banks,
+  order-preserving lane selection for any row of up to 32 blocks,
+  full-iteration syndrome with early termination, and a per-stream iteration
+  limit input applied at every iteration boundary.
+- A 72-entry reorder buffer with in-order delivery per stream, egress TKEEP on
+  the last beat and the frame status on TUSER.
+- Two code-table banks of eight codes with per-code offset and layer order,
+  write checks on block masks held in flops, per-bank reference counts, MCS
+  shadow maps and commits that land at each stream's frame boundary.
+- APB4 registers with wait states for code-table accesses, PSLVERR, interrupt
+  causes and counters, core parking. The C register header is
+  [sw/btn_regs.h](sw/btn_regs.h).
+
+## Running
+
+```
+make ci          # lint, test, elab and mutants: the CI command
+make lint        # Verilator -Wall and slang on both builds at Z = 64 and 16
+make test        # model self-tests, core unit tests, top-level tests
+make elab        # Yosys: no latch, loop, undriven or multiply driven net
+make model       # accuracy of the fixed-point model (outside CI)
+make mutants     # the 30 planted faults of dv/mutants/table.csv
+make synth       # core and top timing at Z = 64 (outside CI, hours)
+```
+
+`.ci/run` installs the Python packages into a virtual environment under
+`build/` and runs `make ci`. Verilator 5.052, slang, Yosys with `read_slang`
+and the OpenROAD flow are expected on the machine.
+
+## Measured results
+
+Every figure below names the make target that measured it. Targets are the
+customer's figures and are not adjusted to results.
+
+| Item | Target | Measured | Make target |
+|---|---|---|---|
+| Throughput, TRX, rate 9/10, early termination off, 8 iterations, Z = 64 | TREADY high for 2,000 back-to-back frames (184.32 Gb/s) | 2,000 frames with TREADY low for 0 cycles after the first frame, 9,995 cycles from first to last TLAST (5.0 cycles a frame, 184.32 Gb/s at 400 MHz) | `make toptb-long` |
+| Latency, same run, last LLR to last information beat | 400 cycles | 157 cycles at most, 155.5 on average | `make toptb-long` |
+| Accuracy, fixed-point model against floating layered sum-product at FER 1e-2, 5,000 frames a point | within 0.3 dB | 0.05 dB at rate 3/4, 0.08 dB at rate 9/10 | `make model` |
+| Bit-exactness of the RTL against the model | every frame | every frame of the core and top-level suites (all pass) | `make test` |
+| Core completion, load end to done | 4 x M x max_iter + 8 cycles | worst 325 of 328 cycles in the core unit suite | `make core-test` |
+| Backlog after a 600-cycle egress stall, rate 3/4, TRX, Z = 16 | LLR buffer back to its level before the stall | back after 98 cycles, no TREADY stall afterwards | `make toptb-test` (`dispatch_stall`) |
+| ROB occupancy peak, rate 3/4 with frames at cap 8 | within 72 entries | 72 | `make toptb-test` (`rob_peak`) |
+| Core timing, whole core at Z = 16, ASAP7 slow corner, synthesis only | 2.5 ns | no negative slack, worst stage P0 with 835 ps | `make synth-core SYN_Z=16` |
+| Core modules at Z = 64 on their own (CNU, lane map) | 2.5 ns | 980 ps (CNU), 648 ps (lane map with a 500 ps input budget) | `make synth-core SYN_Z=64 SYN_TOP=btn_cnu` (or `btn_core_map`) |
+| Frame-path units at Z = 64 (dispatcher, ROB, code table, registers), RAMs as timed black boxes | 2.5 ns | no negative slack, worst 645 ps (an input-to-output path of the dispatcher) | `make synth-units` |
+
+## Known issues
+
+Features not built yet:
+
+- The encoder (`btn_enc`). In `btn_trx` the encoder input holds TREADY low
+  and the encoder output holds TVALID low. The plan's check of code-table
+  read bandwidth with the encoder running has not been run.
+- The iteration governor (`btn_gov`). Every core sees a limit of 8, so the
+  governor-cut flag is never set, and the rate 3/4 target with governor cuts
+  under 1% of frames is not measured.
+- Statistics (`btn_stat`) with the counter snapshot and the windowed mean
+  iteration count, and their registers.
+- RX2 weighted round robin with per-stream reserves of buffer slots, core
+  slots and ROB entries. Dispatch alternates between the streams, and one
+  stream can take all 16 buffer slots.
+- Formal proofs, coverage and layout (`make formal`, `make coverage`,
+  `make pnr`).
+
+Measurements not made or missed:
+
+- The whole core has not been synthesized at Z = 64, only its CNU, lane map
+  and unload block on their own. Nothing has been placed except the
+  dispatcher and register block alone.
+- The top with black-box cores at Z = 64 was timed (940 ps of slack, worst
+  path TUSER to TREADY) on an earlier revision of the frame path. The
+  current `syn/top` script has not run to completion.
+- The reconfiguration target (commits every third frame on both streams
+  while every core is parked and unparked under full load) has not been run
+  as one test. Commits every third frame and parking under load are tested
+  separately.
+- CI takes longer than the ten minutes aimed at, mostly to build the Z = 64
+  simulators.
+
+Weaknesses found by review:
+
+- TREADY of an LLR port depends combinationally on TUSER through the header
+  lookup. It meets timing before placement but takes budget from the source.
+- The dispatcher's ROB allocation is combinational from the park bits and the
+  ROB's ready, with 51 ps of slack after placing the dispatcher alone with
+  30% I/O budgets.
+- The ROB starts one unload per core start-to-beat latency plus one (four
+  cycles), which leaves 25% headroom over the arrival rate. A register stage
+  on the unload bus would remove it, so the unload bus is not registered.
+- The RAM wrappers have no macro mapping, so synthesis treats the RAMs as
+  black boxes or flops.
+- `btn_rob` lints clean only for depths of 65 to 128 entries.
+- Assertions that use `$isunknown` never fire in Verilator, which is
+  two-state.
