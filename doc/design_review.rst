@@ -109,6 +109,9 @@ First review
 Second review
 -------------
 
+A second reading of the plan against the requirements found three more
+faults. Each fix was in the design from its first version.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 30 8 30 28

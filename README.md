@@ -77,6 +77,7 @@ customer's figures and are not adjusted to results.
 | ROB occupancy peak, rate 3/4 with frames at cap 8 | within 72 entries | 72 | `make toptb-test` (`rob_peak`) |
 | Core timing, whole core at Z = 16, ASAP7 slow corner, synthesis only | 2.5 ns | no negative slack, worst stage P0 with 835 ps | `make synth-core SYN_Z=16` |
 | Core modules at Z = 64 on their own (CNU, lane map) | 2.5 ns | 980 ps (CNU), 648 ps (lane map with a 500 ps input budget) | `make synth-core SYN_Z=64 SYN_TOP=btn_cnu` (or `btn_core_map`) |
+| Mutants, 30 planted one-line faults across the units | every fault caught or waived with a reason | 28 caught, 2 survivors waived (one equivalent, one not visible at the ports) | `make mutants` |
 | Frame-path units at Z = 64 (dispatcher, ROB, code table, registers), RAMs as timed black boxes | 2.5 ns | no negative slack, worst 645 ps (an input-to-output path of the dispatcher) | `make synth-units` |
 
 ## Known issues
@@ -112,6 +113,12 @@ Measurements not made or missed:
 - CI takes longer than the ten minutes aimed at, mostly to build the Z = 64
   simulators.
 
+Failing tests kept in the suite (`make toptb-known-fail`):
+
+- `reset_first_setup`: an APB transfer whose setup phase falls in the last
+  reset cycle takes one wait state in its access phase. The specification
+  does not yet say whether that transfer must complete with none.
+
 Weaknesses found by review:
 
 - TREADY of an LLR port depends combinationally on TUSER through the header
@@ -127,3 +134,10 @@ Weaknesses found by review:
 - `btn_rob` lints clean only for depths of 65 to 128 entries.
 - Assertions that use `$isunknown` never fire in Verilator, which is
   two-state.
+- The core testbench's check that a lowered limit is obeyed at the next
+  iteration boundary assumes the plan's one layer every four cycles.
+- At Z = 4 some information lengths are not whole bytes, so TKEEP rounds the
+  last partial byte up.
+- The mutant of the core's phase counter direction is waived, and so is an
+  equivalent saturation compare for which the equivalence proof did not
+  finish.
