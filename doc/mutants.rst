@@ -53,6 +53,10 @@ when the signal or port that it assigns has one of the control words of
 others). Every other statement is datapath, and each line of a statement
 takes its kind.
 
+A row whose line is gone is replaced by a draw of one row of the same kind
+(``--kind control`` or ``--kind data``). Row 10 left the table this way, when
+a fix changed its line, and row 31 took its place.
+
 The control lines and the datapath lines are each put through ``shuf -n``
 with a byte stream made from the seed, so a seed and an unchanged RTL give
 the same draw. Lines already in the table are left out of a later draw.

@@ -297,7 +297,10 @@ def draw(args):
 
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
     control = args.count // 2
-    for kind, want in (("control", control), ("data", args.count - control)):
+    split = (("control", control), ("data", args.count - control))
+    if args.kind:
+        split = ((args.kind, args.count),)
+    for kind, want in split:
         if len(pools[kind]) < want:
             raise SystemExit(f"only {len(pools[kind])} {kind} lines left to draw from")
         for key in shuf(pools[kind], want, f"{args.seed}:{kind}"):
@@ -750,6 +753,8 @@ def main():
     p_draw.add_argument("--count", type=int, default=30)
     p_draw.add_argument("--seed", required=True)
     p_draw.add_argument("--ci", default="", help="units whose own tests pass, comma separated")
+    p_draw.add_argument("--kind", choices=("control", "data"),
+                        help="draw only this kind, to replace a row of that kind")
 
     p_join = sub.add_parser("join", parents=[common], help="put a unit's rows into CI")
     p_join.add_argument("units", nargs="+")
