@@ -101,6 +101,9 @@ reset_first         Reset while the egress streams at full rate, a CTRL write
 reset_first_setup   As reset_first, but each APB setup phase is placed in the
                     last reset cycle, so the access phase is the first cycle
                     after reset and must end there with no wait state.
+init_states         Power-on reset from 200 random initial states (Verilator
+                    seeds 1 to 200) in turn, each followed by reads of the
+                    reset values. The test stops at the first failing state.
 reset_busy          Rate 3/4 frames of random LLRs with the egress held until
                     the buffer peak reaches 16 and CORE_STS shows every core
                     busy. Reset then meets a CT_DATA write in its access phase
@@ -153,6 +156,8 @@ egress_alt          RX2 only. The egress is held while both streams send
                     ROB_OCC counts all of them. After release with random
                     backpressure, the streams of the delivered frames must
                     alternate until the shorter stream runs out.
+egress_alt_stagger  As egress_alt, but in each round stream 1's frames are
+                    sent and decoded 500 cycles before stream 0's are sent.
 hdr_port            Headers whose TUSER stream is not the port's stream, with
                     entries valid in both maps, in the other stream's map
                     only, and in neither. Each counts in HDR_DROP of the
@@ -238,7 +243,8 @@ closing ``N passed, N failed`` line, and exits non-zero when a test fails.
 
 The tests that measure a throughput or latency target (``dispatch_stall``,
 ``dispatch_stall_910`` and ``throughput``) assume eight cores, because fewer
-cores cannot carry full load. Every other test runs with any core count.
+cores cannot carry full load. The other tests make no assumption on the core
+count.
 
 ``TOPTB_INIT=0`` starts the design from zero instead of random state. It is
 meant for separating a reset fault from a later one and is never used in CI.
@@ -253,4 +259,8 @@ reset_first_setup      The access phase in the first cycle after reset takes
                        one wait state on CTRL and ID, where registers outside
                        the code table answer with none. The specification does
                        not say whether a setup phase in reset must be seen.
+egress_alt_stagger     At Z = 16 the first two frames after the release come
+                       from stream 1 in the first and third rounds, while
+                       stream 0 has had frames ready for 1,500 cycles. The
+                       same test passes at Z = 64.
 =====================  ========================================================

@@ -19,17 +19,19 @@ TOPTB_TESTS ?= regs rates
 TOPTB_Z16_TESTS := regs rates rates_noet rates_gaps hdr_err len_err abort reset \
   dispatch_stall dispatch_stall_910 rob_peak w3 reload commit_wait two_offsets sparse \
   commit_switch erasure throughput hdr_port irq park_toggle reset_busy reset_first \
-  commit_mid core_turn
-TOPTB_RX2_ONLY := egress_alt
-TOPTB_Z64_TESTS := regs rates len_err commit_wait throughput reset_first
+  reset_first_setup init_states commit_mid core_turn
+TOPTB_RX2_ONLY := egress_alt egress_alt_stagger
+TOPTB_Z64_TESTS := regs rates len_err commit_wait throughput reset_first init_states
 TOPTB_TRX16_TESTS ?= $(filter-out $(TOPTB_TRX16_FAIL),$(TOPTB_Z16_TESTS))
 TOPTB_RX216_TESTS ?= $(filter-out $(TOPTB_RX216_FAIL),$(TOPTB_Z16_TESTS) $(TOPTB_RX2_ONLY))
 TOPTB_TRX64_TESTS ?= $(filter-out $(TOPTB_TRX64_FAIL),$(TOPTB_Z64_TESTS))
 TOPTB_RX264_TESTS ?= $(filter-out $(TOPTB_RX264_FAIL),$(TOPTB_Z64_TESTS) $(TOPTB_RX2_ONLY))
-# The access phase in the first cycle after reset takes a wait state when its
-# setup phase fell in reset, and the specification leaves that case open
+# In reset_first_setup an access phase in the first cycle after reset takes a
+# wait state when its setup phase fell in reset, a case the specification leaves
+# open. In egress_alt_stagger two frames of stream 1 leave in a row while
+# stream 0 has frames ready.
 TOPTB_TRX16_FAIL ?= reset_first_setup
-TOPTB_RX216_FAIL ?= reset_first_setup
+TOPTB_RX216_FAIL ?= reset_first_setup egress_alt_stagger
 TOPTB_TRX64_FAIL ?=
 TOPTB_RX264_FAIL ?=
 
@@ -61,7 +63,9 @@ toptb_build = $(word 1,$(toptb_words))
 toptb_z = $(patsubst z%,%,$(word 2,$(toptb_words)))
 toptb_cores = $(or $(patsubst c%,%,$(word 3,$(toptb_words))),8)
 
+# The old binary goes first, so a failed build never leaves a stale one to run
 $(TOPTB_OUT)/%/obj/btn_top_tb: $(TOPTB_SOURCES)
+	rm -f $@
 	mkdir -p $(TOPTB_OUT)/$*
 	cd $(TOPTB_ROOT) && $(VERILATOR) $(TOPTB_FLAGS) -GZ=$(toptb_z) \
 	  -GNUM_CORES=$(toptb_cores) $(if $(filter rx2,$(toptb_build)),-DTB_RX2) \

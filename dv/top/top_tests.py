@@ -873,8 +873,12 @@ def t_throughput_long(tb):
     t_throughput(tb, 2000)
 
 
-def t_egress_alt(tb):
-    """RX2: with both streams' frames waiting at a stalled egress, delivery alternates."""
+def t_egress_alt(tb, stagger=False):
+    """RX2: with both streams' frames waiting at a stalled egress, delivery alternates.
+
+    With stagger, stream 1's frames are decoded 500 cycles before stream 0's
+    are sent, so stream 1 is the only one with a frame ready for a while.
+    """
     tb.open(0)
     load_rates(tb, 0, "a", ("910", "34"))
     tb.close()
@@ -886,11 +890,14 @@ def t_egress_alt(tb):
     for counts in ((12, 12), (10, 4), (3, 9)):
         tb.note(f"egress stalled with {counts[0]} and {counts[1]} frames waiting")
         tb.cmd("HOLD 1")
-        for p in range(tb.ports):
+        for p in (1, 0) if stagger else (0, 1):
             tb.hold(p)
             for _ in range(counts[p]):
                 tb.frame(p, int(tb.rng.integers(0, 2)), "awgn", float(tb.rng.uniform(3.0, 5.0)))
             tb.release(p)
+            if stagger:
+                tb.wait_sent(p)
+                tb.idle(500)
         for p in range(tb.ports):
             tb.wait_sent(p)
         tb.idle(1500)
@@ -903,6 +910,10 @@ def t_egress_alt(tb):
         tb.cmd(f"ALT {2 * min(counts)}")
         tb.backpressure(100, 0, 0)
     tb.end()
+
+
+def t_egress_alt_stagger(tb):
+    t_egress_alt(tb, stagger=True)
 
 
 def t_hdr_port(tb):
@@ -1241,6 +1252,18 @@ def t_reset_busy_long(tb):
     t_reset_busy(tb, frames=200, after=100)
 
 
+def t_init_states(tb):
+    """Power-on reset from many random initial states, then the reset values."""
+    tb.read(ID, id_value(tb))
+    for addr, value in [(CTRL, 0), (CT_WSEL, 2), (COMMIT_STS, 0), (IRQ_STATUS, 0),
+                        (CORE_STS, 0), (LBUF_OCC, 0), (ROB_OCC, 0)]:
+        tb.read(addr, value)
+    tb.cmd("IRQ 0")
+
+
+t_init_states.init_states = 200
+
+
 def t_commit_mid(tb):
     """A commit written mid-frame stays pending through the frame's middle beats."""
     tb.open(0)
@@ -1308,10 +1331,12 @@ TESTS = {
     "commit_switch": t_commit_switch,
     "erasure": t_erasure,
     "throughput": t_throughput,
+    "init_states": t_init_states,
     "commit_mid": t_commit_mid,
     "core_turn": t_core_turn,
     "throughput_long": t_throughput_long,
     "egress_alt": t_egress_alt,
+    "egress_alt_stagger": t_egress_alt_stagger,
     "hdr_port": t_hdr_port,
     "irq": t_irq,
     "park_toggle": t_park_toggle,
@@ -1346,15 +1371,25 @@ def run_one(name, config, binary, folder, init="2"):
     TESTS[name](tb)
     tb.write_files(folder)
     log = folder / "sim.log"
-    with open(log, "w") as out:
-        proc = subprocess.run([str(binary), f"+test={folder}", f"+seed={seed}",
-                               f"+verilator+rand+reset+{init}", f"+verilator+seed+{seed % 1000 + 1}"],
-                              stdout=out, stderr=subprocess.STDOUT, check=False)
-    text = log.read_text(errors="replace")
-    passed = proc.returncode == 0 and "TEST PASSED" in text
+    # A test with init_states runs once per initial state and stops at the first failure
+    count = getattr(TESTS[name], "init_states", 0)
+    states = range(1, count + 1) if count else [seed % 1000 + 1]
+    for state in states:
+        with open(log, "w") as out:
+            proc = subprocess.run([str(binary), f"+test={folder}", f"+seed={seed}",
+                                   f"+verilator+rand+reset+{init}", f"+verilator+seed+{state}"],
+                                  stdout=out, stderr=subprocess.STDOUT, check=False)
+        text = log.read_text(errors="replace")
+        passed = proc.returncode == 0 and "TEST PASSED" in text
+        if not passed:
+            break
     figures = [ln[len("FIGURE "):] for ln in text.splitlines() if ln.startswith("FIGURE ")]
     errors = [ln for ln in text.splitlines() if ln.startswith("ERROR") or "%Error" in ln
               or "Assertion failed" in ln]
+    if count:
+        figures.append(f"initial_states_run {state if not passed else count}")
+        if not passed:
+            errors.insert(0, f"failed from initial state +verilator+seed+{state}")
     return passed, figures, errors
 
 

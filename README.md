@@ -118,6 +118,10 @@ Failing tests kept in the suite (`make toptb-known-fail`):
 - `reset_first_setup`: an APB transfer whose setup phase falls in the last
   reset cycle takes one wait state in its access phase. The specification
   does not yet say whether that transfer must complete with none.
+- `egress_alt_stagger` (RX2, Z = 16): after a long egress stall, two frames of
+  the stream that was ready first leave in a row before the streams
+  alternate. The ROB picks the next frame up to two beats before the egress
+  shows it, so the choice can be made before the other stream is ready.
 
 Weaknesses found by review:
 
