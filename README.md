@@ -78,7 +78,7 @@ customer's figures and are not adjusted to results.
 | Core timing, whole core at Z = 16, ASAP7 slow corner, synthesis only | 2.5 ns | no negative slack, worst stage P0 with 835 ps | `make synth-core SYN_Z=16` |
 | Core modules at Z = 64 on their own (CNU, lane map) | 2.5 ns | 980 ps (CNU), 648 ps (lane map with a 500 ps input budget) | `make synth-core SYN_Z=64 SYN_TOP=btn_cnu` (or `btn_core_map`) |
 | Mutants, 30 planted one-line faults across the units | every fault caught or waived with a reason | 28 caught, 2 survivors waived (one equivalent, one not visible at the ports) | `make mutants` |
-| Frame-path units at Z = 64 (dispatcher, ROB, code table, registers), RAMs as timed black boxes | 2.5 ns | no negative slack, worst 645 ps (an input-to-output path of the dispatcher) | `make synth-units` |
+| Frame-path units at Z = 64 (dispatcher, ROB, code table, registers), RAMs as timed black boxes | 2.5 ns | no negative slack, worst 645 ps (an input-to-output path of the dispatcher), measured before the last small fixes to these units | `make synth-units` |
 
 ## Known issues
 
