@@ -56,6 +56,16 @@ def standard_setup(tb, family="a", et=True):
     tb.set_ctrl(et)
 
 
+def rate910_setup(tb):
+    """One rate 9/10 code in bank 0, named by entry 0 of every stream."""
+    tb.open(0)
+    load_rates(tb, 0, "a", ("910",))
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0)
+    commit_all(tb)
+
+
 def streams(tb):
     return [0, 1] if tb.build == "rx2" else [0]
 
@@ -847,12 +857,7 @@ def t_erasure(tb):
 
 
 def t_throughput(tb, frames=120):
-    tb.open(0)
-    load_rates(tb, 0, "a", ("910",))
-    tb.close()
-    for s in streams(tb):
-        tb.entry(s, 0, 0, 0, max_iter=8)
-    commit_all(tb)
+    rate910_setup(tb)
     tb.set_ctrl(False)
     tb.backpressure(100, 0, 0)
     for p in range(tb.ports):
@@ -1266,12 +1271,7 @@ t_init_states.init_states = 200
 
 def t_commit_mid(tb):
     """A commit written mid-frame stays pending through the frame's middle beats."""
-    tb.open(0)
-    load_rates(tb, 0, "a", ("910",))
-    tb.close()
-    for s in streams(tb):
-        tb.entry(s, 0, 0, 0)
-    commit_all(tb)
+    rate910_setup(tb)
     tb.poll(COMMIT_STS, 0, 0x3, 200)
     stream = tb.port_stream(0)
     tb.hold(0)
@@ -1292,12 +1292,7 @@ def t_commit_mid(tb):
 
 def t_core_turn(tb):
     """Isolated frames go to the cores in turn, seen in CORE_STS busy bits."""
-    tb.open(0)
-    load_rates(tb, 0, "a", ("910",))
-    tb.close()
-    for s in streams(tb):
-        tb.entry(s, 0, 0, 0, max_iter=8)
-    commit_all(tb)
+    rate910_setup(tb)
     tb.set_ctrl(False)
     for k in range(tb.cores + 1):
         tb.hold(0)
