@@ -99,7 +99,7 @@ Syndrome, early termination and the cap
 - After every iteration n (counting from 1) the frame stops when n reaches
   cap = min(max_iter, max(2, limit)), where max_iter comes from the MCS entry
   (1 to 8) and limit is the current iteration limit of the frame's stream
-  (8 until an iteration governor is built).
+  (see Iteration governor).
 - The status reports the iterations run, parity satisfied (exactly when the
   last iteration run was clean) and the governor-cut flag (set when the frame
   stopped after fewer than max_iter iterations and its last iteration was not
@@ -158,19 +158,19 @@ o_out_tdata             out    16Z       Information bits
 o_out_tkeep             out    2Z
 o_out_tlast             out    1
 o_out_tuser             out    24        Frame status, every beat
-i_enc_tvalid            in     1         Encoder input (not built yet)
-o_enc_tready            out    1         Held low
+i_enc_tvalid            in     1         Encoder input, information bits
+o_enc_tready            out    1
 i_enc_tdata             in     16Z
 i_enc_tkeep             in     2Z
 i_enc_tlast             in     1
-i_enc_tuser             in     5
-o_cw_tvalid             out    1         Encoder output (not built yet),
-                                         held low
+i_enc_tuser             in     5         {stream, MCS entry}, first beat
+o_cw_tvalid             out    1         Encoder output, coded bits
 i_cw_tready             in     1
 o_cw_tdata              out    8Z
 o_cw_tkeep              out    Z
 o_cw_tlast              out    1
-o_cw_tuser              out    5
+o_cw_tuser              out    6         {len_err, stream, MCS entry},
+                                         every beat
 i_psel                  in     1         APB4 slave
 i_penable               in     1
 i_pwrite                in     1
@@ -209,10 +209,11 @@ including its TLAST. It takes no buffer slot and no bank reference, the
 stream's HDR_DROP counter increments and IRQ_STATUS.HDR_ERR of the port's
 stream is set. A bad header never produces an egress frame.
 
-A good header waits with TREADY low until a buffer slot is free. Its
-acceptance (the cycle the first beat is accepted) is the header acceptance.
-The frame takes a reference on its bank in that cycle, and CTRL.ET_EN is
-sampled into the frame.
+TREADY comes from a flop and does not depend on TDATA, TUSER or TLAST in the
+same cycle. A first beat therefore waits with TREADY low while no buffer slot
+is free for the port's stream, whatever its header. The acceptance of a first
+beat with a good header is the header acceptance. The frame takes a reference
+on its bank in that cycle, and CTRL.ET_EN is sampled into the frame.
 
 Length errors
 ~~~~~~~~~~~~~
@@ -231,6 +232,10 @@ is not a drop:
   LEN_ERR counter increments and IRQ_STATUS.LEN_ERR is set.
 
 Every frame with a good header produces exactly one egress frame.
+
+Each port also counts backpressure for the statistics: every cycle with
+TVALID high and TREADY low is counted against the MCS entry of the frame
+offered (TUSER of a first beat, or the entry of the frame in progress).
 
 Abort
 ~~~~~
@@ -284,6 +289,48 @@ Latency is counted from the cycle the last LLR of a frame is accepted to the
 cycle its last egress beat is accepted. At rate 9/10, eight iterations and full
 load with the egress always ready it is at most 400 cycles.
 
+Encoder (TRX)
+-------------
+
+The TRX build encodes the transmit stream (stream 1). The encoder input
+carries the K - S information bits of a frame, information bit 16Zb + i in
+TDATA bit i of beat b, B = ceil((K - S) / 16Z) beats, TKEEP all ones on every
+beat but the last, which keeps its first (K - S - 16Z(B - 1)) / 8 bytes.
+Punctured information bits are part of the input. TUSER is read on the first
+beat only: bit 4 is the stream and bits 3 to 0 the MCS entry.
+
+The first beat is looked up in stream 1's active MCS map exactly as on an LLR
+port (bank, code, S and punct are used, MAX_ITER is not). A bad header (stream
+bit 0, entry not valid, or code not configured in the entry's bank) drops the
+frame up to and including its TLAST, counts in HDR_DROP1 and sets
+IRQ_STATUS.HDR_ERR1. A good header takes a reference on its bank at its
+acceptance and releases it in the cycle after its last coded beat is
+accepted.
+
+The encoder computes the M parity columns of the codeword whose information
+part is the input with zeros at the shortened positions K - S to K - 1. It
+sends the transmitted positions, P to K - S - 1 and then K to 40Z - 1, as
+N = 40Z - S - P coded bits, bit 8Zb + i of the sequence in TDATA bit i of
+output beat b. TKEEP is all ones on every beat but the last, which keeps its
+first (N - 8Z(B' - 1)) / 8 bytes for B' = ceil(N / 8Z) beats. TLAST marks the
+last beat, and TUSER carries {len_err, 1, entry} (bit 5 is len_err) on every
+beat. Output data holds until TREADY, and output backpressure stalls the
+encoder with no loss.
+
+A frame has a length error under the same rules as an LLR frame: TLAST before
+beat B, beat B without TLAST, or a TKEEP other than the expected one on any
+beat up to B. Missing bits and bits of bytes not kept are encoded as 0, beats
+after beat B are discarded up to TLAST, and the frame is encoded and sent with
+len_err set. LEN_ERR1 counts it and IRQ_STATUS.LEN_ERR1 is set. Writing 1 to
+ING_ABORT bit 1 closes the frame in progress in the same way.
+
+TREADY of the encoder input comes from a flop, gated only by reset. With the
+output ready the encoder sends one coded beat every cycle, with no gap
+between frames, so a stream of frames moves at the rate of its coded output.
+At rate 9/10 with no shortening that is five cycles a frame, the rate of the
+decoder. The encoder reads its own copy of the code table, so encoding and
+decoder loads never wait for each other.
+
 Cores
 -----
 
@@ -292,12 +339,107 @@ the core after the one that took the previous frame (core 0 after reset).
 Frames of a stream enter the cores in the order of their header acceptance,
 and they may finish in any order.
 
+Setting CORE_PARK bit c stops new dispatches to core c. Frames already in the
+core finish and are delivered normally, and CORE_STS shows the core parked
+once it holds no frame. Clearing the bit makes the core eligible again in the
+next dispatch decision. With every core parked, frames wait in the buffer and
+the ports stop once it is full; nothing is lost, and unparking resumes
+dispatch.
+
+Dispatch between streams (RX2)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In RX2 the dispatcher chooses between the oldest buffered frames of the two
+streams by weighted round robin. Stream s has a weight W_s of 1 to 15
+(DISP_WEIGHT). While both streams have a frame that can be dispatched, the
+dispatcher takes W_0 frames of stream 0, then W_1 frames of stream 1, and so
+on. A stream whose frame cannot be dispatched is passed over and loses the
+rest of its turn, so the policy is work-conserving. While both streams have
+frames waiting, stream s therefore gets at least W_s / (W_0 + W_1) of the
+dispatches that the resources allow.
+
+Each stream also has a reserve of buffer slots, core slots and reorder-buffer
+entries (RSV_LBUF, RSV_CORE, RSV_ROB). Stream s may take a free unit of a
+resource only while the free units exceed the unmet reserve of the other
+stream o, which is max(0, R_o - U_o) while o has a frame waiting for that
+resource and 0 otherwise. U_o is the number of units that o holds, and R_o
+the reserve, except that a core-slot reserve counts at most half of the slots
+of unparked cores (rounded down), so parking can never leave both streams
+blocked. A stream waits for a buffer slot while its port offers a first beat,
+and for a core slot or an entry while it has a frame in the buffer. In TRX
+the weights and reserves have no effect.
+
+Iteration governor
+~~~~~~~~~~~~~~~~~~
+
+Each stream has an iteration limit, and every core applies it to the frames
+of that stream at each of their iteration boundaries, including frames that
+are already in a core (see Syndrome, early termination and the cap). The
+limit follows the stream's buffer occupancy (slots held, as in LBUF_OCC)
+through four steps. Step i has a threshold T_i (GOV_THR) and a limit L_i
+(GOV_LIM), and a threshold of 0 disables the step.
+
+- Step i is entered in a cycle in which the occupancy is T_i or more and the
+  stream's oldest buffered frame is waiting for a free core slot. Waiting for
+  a reorder-buffer entry, for the other stream's reserve or turn, or for the
+  load bus does not count, so egress backpressure never lowers the limit.
+- Step i is left in a cycle in which the occupancy plus H is below T_i, where
+  H is the hysteresis GOV_LIM.HYST.
+- The limit is the smallest L_i of the entered steps, or 8 with none entered.
+  The cores use max(2, limit), so limits of 0 to 2 all act as 2.
+- A change of occupancy reaches the limit seen by the cores within three
+  cycles. GOV_STS shows the current limits.
+
+The reset values of GOV_THR and GOV_LIM are chosen so that the rate 3/4 load
+with early termination described in the README needs no firmware setting.
+
+Statistics
+----------
+
+Counters are kept per stream and MCS entry (2 x 16 sets) and are 32 bits wide
+and wrap. Each set has 13 counters:
+
+=======  ===============  ==================================================
+Index    Counter          Counts
+=======  ===============  ==================================================
+0        FRAMES           Frames delivered (TRX stream 1: frames encoded)
+1        PARITY_FAIL      Delivered frames with parity_ok clear
+2        CORRECTED        Sum of the flipped-bit counts of delivered frames
+3        GOV_CUT          Delivered frames with gov_cut set
+4        BACKPRESSURE     Input backpressure cycles (see LLR ingress)
+5 to 12  ITER_1..ITER_8   Delivered frames that ran 1 to 8 iterations
+=======  ===============  ==================================================
+
+A delivered frame is counted, with the stream, entry and status on its TUSER,
+in the cycle its last egress beat is accepted. An encoded frame of the TRX
+transmit stream counts in FRAMES in the cycle its last coded beat is accepted,
+and its other counters stay 0. The backpressure cycles of a frame are added
+in the cycle its last input beat is accepted (or its frame is closed by an
+abort), so cycles of a frame that never ends are never counted. Frames
+dropped for a bad header count backpressure too, against their TUSER entry.
+Reset clears every count.
+
+Counting goes on in intervals. Writing 1 to STAT_SNAP ends the current
+interval and starts the next in the cycle of the write (the cycle with PREADY
+high). Every event counted in that cycle or before belongs to the ending
+interval, and every later event to the next. The STAT registers read the
+counts of the last completed interval, and they read 0 before the first
+snapshot. Reads of STAT registers may add wait states.
+
+The windowed mean iteration count is kept for each stream that has an egress
+(stream 0 in TRX, both streams in RX2). Every delivered frame of the stream
+adds its iterations to a sum, and after N = 2^WIN_CFG.LOG2N frames WIN_MEAN
+takes MEAN = floor(256 x sum / N) (iterations with eight fraction bits), its
+WINDOWS count increments, IRQ_STATUS.WIN of the stream is set, and the sum
+and frame count restart from 0. A write to WIN_CFG restarts both windows.
+
 Register map
 ------------
 
 APB4 with 32-bit data and 16-bit byte addresses. A write needs PSTRB = 0xF.
 The code-table registers (CT_WSEL, COMMIT, COMMIT_STS, CODE, MCS_ACTIVE and
-CT_DATA) may add wait states, and the others answer with none. PPROT is
+CT_DATA) and the STAT counters may add wait states, and the others answer
+with none. PPROT is
 ignored. Reserved bits read 0
 and must be written 0.
 
@@ -320,6 +462,21 @@ Address    Register        Access  Function
 0x0034     CORE_STS        RO      Core state
 0x0038     LBUF_OCC        RO      LLR buffer occupancy
 0x003C     ROB_OCC         RO      Reorder buffer occupancy
+0x0040     GOV_THR0        RW      Governor thresholds, stream 0
+0x0044     GOV_THR1        RW      Same, stream 1
+0x0048     GOV_LIM0        RW      Governor limits and hysteresis, stream 0
+0x004C     GOV_LIM1        RW      Same, stream 1
+0x0050     GOV_STS         RO      Current iteration limits
+0x0054     DISP_WEIGHT     RW      Round-robin weights (RX2)
+0x0058     RSV_LBUF        RW      Buffer slot reserves (RX2)
+0x005C     RSV_CORE        RW      Core slot reserves (RX2)
+0x0060     RSV_ROB         RW      Reorder-buffer entry reserves (RX2)
+0x0064     STAT_SNAP       WO      Counter snapshot
+0x0068     WIN_CFG         RW      Window length of the mean iteration count
+0x006C     WIN_MEAN0       RO      Windowed mean iterations, stream 0
+0x0070     WIN_MEAN1       RO      Same, stream 1
+0x1000     STAT            RO      Counters, stream s entry e counter k at
+                                   0x1000 + 1024s + 64e + 4k (k 0 to 12)
 0x0200     CODE[n]         RW      Code n of the open bank, 16 bytes each
 0x0400     MCS_SHADOW      RW      Shadow maps, stream s entry e at
                                    0x0400 + 64s + 4e
@@ -352,7 +509,8 @@ ING_ABORT       1:0      0       Write 1 to abort stream s, reads 0
 IRQ_STATUS      0, 1     0       HDR_ERR of stream 0, 1
 IRQ_STATUS      2, 3     0       LEN_ERR of stream 0, 1
 IRQ_STATUS      4, 5     0       COMMIT landed for stream 0, 1
-IRQ_ENABLE      5:0      0       Enable per cause
+IRQ_STATUS      6, 7     0       WIN, a mean window of stream 0, 1 completed
+IRQ_ENABLE      7:0      0       Enable per cause
 HDR_DROP0/1     31:0     0       Counts, wrap at 2^32
 LEN_ERR0/1      31:0     0       Counts, wrap at 2^32
 CORE_PARK       N-1:0    0       Bit c stops new dispatches to core c
@@ -363,6 +521,33 @@ LBUF_OCC        12:8     0       Slots held by stream 1
 LBUF_OCC        20:16    0       Peak of all slots held since reset
 ROB_OCC         7:0      0       Entries in use
 ROB_OCC         23:16    0       Peak since reset
+GOV_THR0/1      4:0      9       T_0, threshold of step 0 (0 to 16)
+GOV_THR0/1      12:8     11      T_1
+GOV_THR0/1      20:16    13      T_2
+GOV_THR0/1      28:24    15      T_3
+GOV_LIM0/1      3:0      6       L_0, limit of step 0 (0 to 8)
+GOV_LIM0/1      7:4      4       L_1
+GOV_LIM0/1      11:8     3       L_2
+GOV_LIM0/1      15:12    2       L_3
+GOV_LIM0/1      19:16    2       HYST, hysteresis H in slots
+GOV_STS         3:0      8       Limit of stream 0
+GOV_STS         11:8     8       Limit of stream 1
+DISP_WEIGHT     3:0      1       W_0 (1 to 15)
+DISP_WEIGHT     11:8     1       W_1 (1 to 15)
+RSV_LBUF        4:0      4       Buffer slot reserve of stream 0 (0 to 8)
+RSV_LBUF        12:8     4       Same, stream 1
+RSV_CORE        5:0      8       Core slot reserve of stream 0 (0 to
+                                 NUM_CORES x SLOTS / 2)
+RSV_CORE        13:8     8       Same, stream 1
+RSV_ROB         6:0      16      Entry reserve of stream 0 (0 to
+                                 ROB_DEPTH / 2)
+RSV_ROB         14:8     16      Same, stream 1
+STAT_SNAP       0        0       Write 1 to take a snapshot, reads 0
+WIN_CFG         3:0      6       LOG2N of stream 0 (0 to 12)
+WIN_CFG         11:8     6       LOG2N of stream 1 (0 to 12)
+WIN_MEAN0/1     11:0     0       MEAN of the last completed window
+WIN_MEAN0/1     31:16    0       WINDOWS completed, wraps at 2^16
+STAT            31:0     0       Count of the last completed interval
 CODE[n] +0      3:0      0       ROWS, row count M (4 to 10)
 CODE[n] +0      5:4      0       OFFSET, min-sum offset
 CODE[n] +0      31       0       VALID, read only (a write ignores it)
@@ -422,6 +607,11 @@ A transfer with PSLVERR changes no state. PSLVERR is returned for:
 - an MCS_SHADOW write with VALID set and SHORTEN not a multiple of 8 or above
   16Z, MAX_ITER 0 or above 8, or CODE of NUM_CODES or above (writing 0 clears
   an entry)
+- a GOV_THR write with a threshold above 16, a GOV_LIM write with a limit
+  above 8
+- a DISP_WEIGHT write with a weight of 0, an RSV_LBUF, RSV_CORE or RSV_ROB
+  write with a reserve above its range
+- a WIN_CFG write with LOG2N above 12
 
 MCS maps and commits
 ~~~~~~~~~~~~~~~~~~~~
@@ -439,9 +629,9 @@ which either
 
 A first beat offered with TVALID counts as the start of its frame, so a frame
 waiting for a buffer slot keeps the map it was offered under. A frame whose
-first beat is accepted after the landing cycle uses the new map. The TRX
-transmit stream (stream 1) has no encoder yet and lands its commits in the
-cycle after the COMMIT write.
+first beat is accepted after the landing cycle uses the new map. The port of
+the TRX transmit stream (stream 1) is the encoder input, under the same
+rules.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
@@ -458,6 +648,15 @@ Where requests meet
 - CORE_PARK set while a load to that core is under way: the load completes,
   and no load starts after the write.
 - An IRQ_STATUS cause that arrives in the cycle of its W1C write stays set.
+- A STAT_SNAP write and a counted event in the same cycle: the event belongs
+  to the interval that the write ends.
+- A read of WIN_MEAN in the cycle a window completes returns the previous
+  window's value, as every read returns the value of the cycle before its
+  access cycle.
+- A GOV_THR or GOV_LIM write changes the limit from the next cycle on, with
+  the rules of entering and leaving steps applied to the new values.
+- CORE_PARK cleared and set again before the core drains: the core stays
+  busy and is reported parked once it holds no frame.
 - A register write takes effect at the end of the cycle in which PREADY is
   high. A read returns the value of the cycle before that one. PRDATA is 0
   when PSLVERR is set.
@@ -470,5 +669,10 @@ frame in flight, closes the open bank, clears every pending commit, map, code
 valid flag, reference count, counter and interrupt cause, and returns every
 control state to idle. While reset is asserted o_llr_tready, o_enc_tready,
 o_out_tvalid, o_cw_tvalid and o_pready are low. In the first cycle after reset
-the block accepts an APB access and an LLR beat. Code-table RAM contents are
+the block accepts an APB access, an LLR beat and an encoder beat. An APB
+transfer whose setup phase falls in the last reset cycle completes in the
+first cycle after reset with the register's usual wait states (none outside
+the code-table and STAT registers). Reset restores the reset values of every
+register, including the governor, dispatch and window settings, and ends the
+current statistics interval without a snapshot (every count reads 0). Code-table RAM contents are
 undefined after reset and are never read before they are written.

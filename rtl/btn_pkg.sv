@@ -46,6 +46,16 @@ package btn_pkg;
   localparam int FLIP_W = 12;
   localparam int TAG_W = 7;  // ROB entry number
   localparam int TUSER_IN_W = 1 + ENTRY_W;  // {stream, MCS entry}
+  localparam int TUSER_CW_W = TUSER_IN_W + 1;  // {len_err, stream, MCS entry}
+
+  // BUFFERS, GOVERNOR AND DISPATCH POLICY
+  localparam int BUF_SLOTS = 16;  // LLR buffer frame slots
+  localparam int BUF_OCC_W = 5;
+  localparam int GOV_STEPS = 4;
+  localparam int HYST_W = 4;
+  localparam int WEIGHT_W = 4;
+  localparam int RSV_CORE_W = 6;
+  localparam int RSV_ROB_W = 7;
 
   // WIDTHS THAT SCALE WITH Z
   function automatic int max_shorten(input int z);
@@ -75,7 +85,7 @@ package btn_pkg;
 
   // MCS ENTRY (register layout of MCS_SHADOW and MCS_ACTIVE)
   typedef struct packed {
-    logic [SHORTEN_W-1:0] shorten;  // in bits, multiple of 8
+    logic [SHORTEN_W-1:0] shorten;   // in bits, multiple of 8
     logic [ITER_W-1:0]    max_iter;
     logic                 punct;
     logic [CODE_W-1:0]    code;
@@ -122,24 +132,54 @@ package btn_pkg;
 
   // EGRESS STATUS ON TUSER
   typedef struct packed {
-    logic              len_err;
-    logic              gov_cut;
-    logic              parity_ok;
-    logic [ITER_W-1:0] iterations;
-    logic [FLIP_W-1:0] flips;
+    logic               len_err;
+    logic               gov_cut;
+    logic               parity_ok;
+    logic [ITER_W-1:0]  iterations;
+    logic [FLIP_W-1:0]  flips;
     logic [ENTRY_W-1:0] entry;
-    logic              stream;
+    logic               stream;
   } egress_status_t;
 
   localparam int TUSER_OUT_W = $bits(egress_status_t);
 
+  // GOVERNOR SETTINGS OF ONE STREAM
+  typedef struct packed {
+    logic [HYST_W-1:0]                   hyst;
+    logic [GOV_STEPS-1:0][BUF_OCC_W-1:0] threshold;  // 0 disables the step
+    logic [GOV_STEPS-1:0][ITER_W-1:0]    limit;
+  } gov_cfg_t;
+
+  // DISPATCH POLICY SETTINGS (RX2)
+  typedef struct packed {
+    logic [NUM_STREAMS-1:0][WEIGHT_W-1:0]   weight;
+    logic [NUM_STREAMS-1:0][BUF_OCC_W-1:0]  rsv_lbuf;
+    logic [NUM_STREAMS-1:0][RSV_CORE_W-1:0] rsv_core;
+    logic [NUM_STREAMS-1:0][RSV_ROB_W-1:0]  rsv_rob;
+  } disp_cfg_t;
+
+  // STATISTICS
+  localparam int STAT_W = 32;
+  localparam int STAT_FRAMES = 0;
+  localparam int STAT_PARITY_FAIL = 1;
+  localparam int STAT_CORRECTED = 2;
+  localparam int STAT_GOV_CUT = 3;
+  localparam int STAT_BACKPRESSURE = 4;
+  localparam int STAT_ITER_BASE = 5;  // bins for 1 to 8 iterations
+  localparam int STAT_COUNTERS = STAT_ITER_BASE + MAX_ITER;
+  localparam int STAT_COUNTER_W = 4;
+  localparam int WIN_LOG2_W = 4;
+  localparam int WIN_LOG2_MAX = 12;
+  localparam int WIN_MEAN_W = 12;  // iterations, 8 fraction bits
+  localparam int WIN_COUNT_W = 16;
+
   // ROB ALLOCATION AT DISPATCH
   typedef struct packed {
-    logic                 stream;
-    logic [ENTRY_W-1:0]   entry;
-    logic                 bank;
-    logic                 len_err;
-    logic [FLIP_W-1:0]    out_bits;  // K - S information bits delivered
+    logic               stream;
+    logic [ENTRY_W-1:0] entry;
+    logic               bank;
+    logic               len_err;
+    logic [FLIP_W-1:0]  out_bits;  // K - S information bits delivered
   } rob_alloc_t;
 
   // REGISTER MAP (byte addresses)
@@ -160,6 +200,20 @@ package btn_pkg;
   localparam logic [15:0] REG_CORE_STS = 16'h0034;
   localparam logic [15:0] REG_LBUF_OCC = 16'h0038;
   localparam logic [15:0] REG_ROB_OCC = 16'h003C;
+  localparam logic [15:0] REG_GOV_THR0 = 16'h0040;
+  localparam logic [15:0] REG_GOV_THR1 = 16'h0044;
+  localparam logic [15:0] REG_GOV_LIM0 = 16'h0048;
+  localparam logic [15:0] REG_GOV_LIM1 = 16'h004C;
+  localparam logic [15:0] REG_GOV_STS = 16'h0050;
+  localparam logic [15:0] REG_DISP_WEIGHT = 16'h0054;
+  localparam logic [15:0] REG_RSV_LBUF = 16'h0058;
+  localparam logic [15:0] REG_RSV_CORE = 16'h005C;
+  localparam logic [15:0] REG_RSV_ROB = 16'h0060;
+  localparam logic [15:0] REG_STAT_SNAP = 16'h0064;
+  localparam logic [15:0] REG_WIN_CFG = 16'h0068;
+  localparam logic [15:0] REG_WIN_MEAN0 = 16'h006C;
+  localparam logic [15:0] REG_WIN_MEAN1 = 16'h0070;
+  localparam logic [15:0] REG_STAT_BASE = 16'h1000;  // + stream * 1024 + entry * 64 + counter * 4
   localparam logic [15:0] REG_CODE_BASE = 16'h0200;  // + code * 16
   localparam logic [15:0] REG_CODE_CFG = 16'h0000;  // offsets in a code's block
   localparam logic [15:0] REG_CODE_ORDER_LO = 16'h0004;
@@ -180,6 +234,8 @@ package btn_pkg;
   localparam int IRQ_LEN_ERR1 = 3;
   localparam int IRQ_COMMIT0 = 4;
   localparam int IRQ_COMMIT1 = 5;
+  localparam int IRQ_WIN0 = 6;
+  localparam int IRQ_WIN1 = 7;
   localparam int IRQ_W = 6;
 
   localparam logic [7:0] ID_MAGIC = 8'hB7;
