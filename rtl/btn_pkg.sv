@@ -158,6 +158,19 @@ package btn_pkg;
     logic [NUM_STREAMS-1:0][RSV_ROB_W-1:0]  rsv_rob;
   } disp_cfg_t;
 
+  // Reset values of the governor and dispatch policy registers
+  localparam gov_cfg_t GOV_CFG_RESET = '{
+      hyst: HYST_W'(2),
+      threshold: {BUF_OCC_W'(15), BUF_OCC_W'(13), BUF_OCC_W'(11), BUF_OCC_W'(9)},
+      limit: {ITER_W'(2), ITER_W'(3), ITER_W'(4), ITER_W'(6)}
+  };
+  localparam disp_cfg_t DISP_CFG_RESET = '{
+      weight: {WEIGHT_W'(1), WEIGHT_W'(1)},
+      rsv_lbuf: {BUF_OCC_W'(4), BUF_OCC_W'(4)},
+      rsv_core: {RSV_CORE_W'(8), RSV_CORE_W'(8)},
+      rsv_rob: {RSV_ROB_W'(16), RSV_ROB_W'(16)}
+  };
+
   // STATISTICS
   localparam int STAT_W = 32;
   localparam int STAT_FRAMES = 0;
