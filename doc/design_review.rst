@@ -147,3 +147,51 @@ faults. Each fix was in the design from its first version.
        per core slot until the frame is done.
      - Top-level test ``two_offsets``: frames of two codes with
        offsets 1 and 2 in flight across a commit, each bit-exact.
+
+Third review
+------------
+
+The specification of the governor, the dispatch policy, the statistics and
+the encoder was read against the plan before their design, with these
+results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 15
+     - TRX, 300-cycle egress stall at full load. The ROB fills, dispatch
+       stops and the buffer fills while the governor holds its limit. When
+       the egress resumes, the cores are idle but the buffer is still full,
+       so a governor that holds back only while dispatch waits for a ROB
+       entry cuts the next frames for a backlog that the load path drains
+       in about 120 cycles anyway.
+     - Medium
+     - A step of the governor is entered only while the stream's oldest
+       buffered frame waits for a free core slot, the one resource that
+       fewer iterations free up.
+     - Not yet run (top-level egress stall test with the governor).
+   * - 16
+     - A registered TREADY cannot see the header of the beat it accepts, so
+       a bad first beat cannot be taken while the buffer is full, and the
+       rule that a bad header is discarded at full rate cannot hold.
+     - Low
+     - A first beat waits while no buffer slot is free for its stream,
+       whatever its header. A bad header still takes no slot.
+     - Not yet run (top-level header error tests with a full buffer).
+   * - 17
+     - Statistics counted at the ROB's internal delivery rather than at the
+       egress handshake would count a frame before it leaves, or twice if
+       the count were retried under backpressure, and a snapshot could
+       split one frame's counters between intervals.
+     - Medium
+     - Every frame counter is updated once, in the cycle the frame's last
+       egress beat is accepted, and all of a frame's counters go to one
+       interval.
+     - Not yet run (top-level statistics tests with egress backpressure and
+       a snapshot under traffic).
