@@ -183,6 +183,7 @@ package btn_pkg;
   localparam int STAT_COUNTER_W = 4;
   localparam int WIN_LOG2_W = 4;
   localparam int WIN_LOG2_MAX = 12;
+  localparam int WIN_LOG2_RESET = 6;
   localparam int WIN_MEAN_W = 12;  // iterations, 8 fraction bits
   localparam int WIN_COUNT_W = 16;
 
@@ -249,7 +250,7 @@ package btn_pkg;
   localparam int IRQ_COMMIT1 = 5;
   localparam int IRQ_WIN0 = 6;
   localparam int IRQ_WIN1 = 7;
-  localparam int IRQ_W = 6;
+  localparam int IRQ_W = 8;
 
   localparam logic [7:0] ID_MAGIC = 8'hB7;
 
