@@ -7,6 +7,7 @@ module btn_csr
     parameter int NUM_CORES = 8,
     parameter int SLOTS = 4,
     parameter int NUM_CODES = 8,
+    parameter int ROB_DEPTH = 72,
     parameter int LBUF_OCC_W = 5,
     parameter int ROB_OCC_W = 7
 ) (
@@ -43,6 +44,7 @@ module btn_csr
     // INGRESS CONTROL AND EVENTS
     output logic                   o_early_term,
     output logic [NUM_STREAMS-1:0] o_abort,
+    output logic [NUM_STREAMS-1:0] o_abort_next,
     input  logic [NUM_STREAMS-1:0] i_hdr_err,
     input  logic [NUM_STREAMS-1:0] i_len_err,
 
@@ -52,16 +54,40 @@ module btn_csr
     input  logic [NUM_STREAMS-1:0][LBUF_OCC_W-1:0] i_lbuf_occupancy,
     input  logic [ LBUF_OCC_W-1:0]                 i_lbuf_peak,
     input  logic [  ROB_OCC_W-1:0]                 i_rob_occupancy,
-    input  logic [  ROB_OCC_W-1:0]                 i_rob_peak
+    input  logic [  ROB_OCC_W-1:0]                 i_rob_peak,
+
+    // GOVERNOR AND DISPATCH POLICY
+    output gov_cfg_t  [NUM_STREAMS-1:0]             o_gov_cfg,
+    input  logic      [NUM_STREAMS-1:0][ITER_W-1:0] i_gov_limit,
+    output disp_cfg_t                               o_disp_cfg,
+
+    // STATISTICS
+    output logic                                       o_stat_snapshot,
+    output logic [   NUM_STREAMS-1:0][ WIN_LOG2_W-1:0] o_win_log2n,
+    output logic                                       o_win_restart,
+    input  logic [   NUM_STREAMS-1:0][ WIN_MEAN_W-1:0] i_win_mean,
+    input  logic [   NUM_STREAMS-1:0][WIN_COUNT_W-1:0] i_win_count,
+    input  logic [   NUM_STREAMS-1:0]                  i_win_done,
+    output logic                                       o_st_req,
+    output logic                                       o_st_stream,
+    output logic [       ENTRY_W-1:0]                  o_st_entry,
+    output logic [STAT_COUNTER_W-1:0]                  o_st_counter,
+    input  logic                                       i_st_ack,
+    input  logic [        STAT_W-1:0]                  i_st_rdata
 );
 
   localparam int COUNT_W = 32;
   localparam int FIELD_W = 8;  // status fields sit on byte lanes
+  localparam int NIBBLE_W = 4;
   localparam int MCS_W = $bits(mcs_entry_t);
   localparam int MCS_STREAM_BIT = 6;
   localparam int MCS_ENTRY_LSB = 2;
   localparam int SHORTEN_ALIGN_W = 3;  // SHORTEN is a multiple of 8
   localparam int MAX_SHORTEN = max_shorten(Z);
+  localparam int MAX_THRESHOLD = BUF_SLOTS;
+  localparam int MAX_RSV_LBUF = BUF_SLOTS / 2;
+  localparam int MAX_RSV_CORE = NUM_CORES * SLOTS / 2;
+  localparam int MAX_RSV_ROB = ROB_DEPTH / 2;
 
   // Register fields
   localparam int ID_BUILD_LSB = 8;
@@ -69,6 +95,13 @@ module btn_csr
   localparam int ID_CORES_LSB = 20;
   localparam int ID_SLOTS_LSB = 28;
   localparam int CORE_STS_BUSY_LSB = 16;
+  localparam int GOV_HYST_LSB = 16;
+  localparam int WIN_COUNT_LSB = 16;
+  localparam int PAIR_STREAM_BIT = 2;  // GOV_THR and GOV_LIM pairs
+  localparam int WIN_MEAN_STREAM_BIT = 4;
+  localparam int STAT_STREAM_BIT = 10;
+  localparam int STAT_ENTRY_LSB = 6;
+  localparam int STAT_COUNTER_LSB = 2;
   localparam logic [31:0] ID_VALUE = (32'(SLOTS) << ID_SLOTS_LSB)
                                    | (32'(NUM_CORES) << ID_CORES_LSB)
                                    | (32'(Z) << ID_Z_LSB)
@@ -79,11 +112,20 @@ module btn_csr
   localparam logic [31:0] IRQ_WRITABLE = (32'd1 << IRQ_W) - 32'd1;
   localparam logic [31:0] PARK_WRITABLE = (32'd1 << NUM_CORES) - 32'd1;
   localparam logic [31:0] MCS_WRITABLE = (32'd1 << MCS_W) - 32'd1;
+  localparam logic [31:0] THR_WRITABLE = 32'h1F1F_1F1F;
+  localparam logic [31:0] LIM_WRITABLE = 32'h000F_FFFF;
+  localparam logic [31:0] WEIGHT_WRITABLE = 32'h0000_0F0F;
+  localparam logic [31:0] RSV_LBUF_WRITABLE = 32'h0000_1F1F;
+  localparam logic [31:0] RSV_CORE_WRITABLE = 32'h0000_3F3F;
+  localparam logic [31:0] RSV_ROB_WRITABLE = 32'h0000_7F7F;
+  localparam logic [31:0] SNAP_WRITABLE = 32'h0000_0001;
+  localparam logic [31:0] WIN_CFG_WRITABLE = 32'h0000_0F0F;
 
   // Address windows
   localparam logic [15:0] CODE_WINDOW_MASK = 16'hFE00;
   localparam logic [15:0] MCS_WINDOW_MASK = 16'hFF80;
   localparam logic [15:0] CT_DATA_WINDOW_MASK = 16'h8000;
+  localparam logic [15:0] STAT_WINDOW_MASK = 16'hF800;
 
   // PPROT is ignored
   logic unused_pprot;
@@ -98,19 +140,30 @@ module btn_csr
   logic sel_irq_enable;
   logic sel_park;
   logic sel_shadow;
+  logic sel_gov_thr;
+  logic sel_gov_lim;
+  logic sel_weight;
+  logic sel_rsv_lbuf;
+  logic sel_rsv_core;
+  logic sel_rsv_rob;
+  logic sel_snap;
+  logic sel_win_cfg;
+  logic sel_stat;
   logic sel_ct;
   logic sel_read_only;
   logic mapped;
   logic local_err;
   logic ct_forward;
+  logic st_forward;
   logic shadow_stream;
-  logic [ENTRY_W-1:0] shadow_entry;
   // VALID, BANK and PUNCT of a shadow write take any value
   /* verilator lint_off UNUSEDSIGNAL */
   mcs_entry_t shadow_wdata;
   /* verilator lint_on UNUSEDSIGNAL */
   logic shadow_err;
   logic reserved_err;
+  logic range_err;
+  logic [NUM_STREAMS-1:0] pending;
 
   assign sel_id = (i_paddr == REG_ID);
   assign sel_ctrl = (i_paddr == REG_CTRL);
@@ -119,11 +172,22 @@ module btn_csr
   assign sel_irq_enable = (i_paddr == REG_IRQ_ENABLE);
   assign sel_park = (i_paddr == REG_CORE_PARK);
   assign sel_shadow = ((i_paddr & MCS_WINDOW_MASK) == REG_MCS_SHADOW_BASE);
+  assign sel_gov_thr = (i_paddr == REG_GOV_THR0) || (i_paddr == REG_GOV_THR1);
+  assign sel_gov_lim = (i_paddr == REG_GOV_LIM0) || (i_paddr == REG_GOV_LIM1);
+  assign sel_weight = (i_paddr == REG_DISP_WEIGHT);
+  assign sel_rsv_lbuf = (i_paddr == REG_RSV_LBUF);
+  assign sel_rsv_core = (i_paddr == REG_RSV_CORE);
+  assign sel_rsv_rob = (i_paddr == REG_RSV_ROB);
+  assign sel_snap = (i_paddr == REG_STAT_SNAP);
+  assign sel_win_cfg = (i_paddr == REG_WIN_CFG);
+  assign sel_stat = ((i_paddr & STAT_WINDOW_MASK) == REG_STAT_BASE)
+      && (32'(i_paddr[STAT_COUNTER_LSB+:STAT_COUNTER_W]) < STAT_COUNTERS);
   assign sel_read_only  = sel_id
                        || (i_paddr == REG_HDR_DROP0) || (i_paddr == REG_HDR_DROP1)
                        || (i_paddr == REG_LEN_ERR0) || (i_paddr == REG_LEN_ERR1)
                        || (i_paddr == REG_CORE_STS) || (i_paddr == REG_LBUF_OCC)
-                       || (i_paddr == REG_ROB_OCC);
+                       || (i_paddr == REG_ROB_OCC) || (i_paddr == REG_GOV_STS)
+                       || (i_paddr == REG_WIN_MEAN0) || (i_paddr == REG_WIN_MEAN1) || sel_stat;
   assign sel_ct         = (i_paddr == REG_CT_WSEL) || (i_paddr == REG_COMMIT)
                        || (i_paddr == REG_COMMIT_STS)
                        || ((i_paddr & CODE_WINDOW_MASK) == REG_CODE_BASE)
@@ -131,10 +195,11 @@ module btn_csr
                        || ((i_paddr & CT_DATA_WINDOW_MASK) == REG_CT_DATA_BASE);
   assign mapped         = (i_paddr[1:0] == 2'b00)
                        && (sel_ctrl || sel_abort || sel_irq_status || sel_irq_enable
-                           || sel_park || sel_shadow || sel_read_only || sel_ct);
+                           || sel_park || sel_shadow || sel_read_only || sel_ct
+                           || sel_gov_thr || sel_gov_lim || sel_weight || sel_rsv_lbuf
+                           || sel_rsv_core || sel_rsv_rob || sel_snap || sel_win_cfg);
 
   assign shadow_stream = i_paddr[MCS_STREAM_BIT];
-  assign shadow_entry = i_paddr[MCS_ENTRY_LSB+:ENTRY_W];
   assign shadow_wdata = i_pwdata[MCS_W-1:0];
 
   always_comb begin
@@ -144,11 +209,53 @@ module btn_csr
     if (sel_irq_status || sel_irq_enable) reserved_err = |(i_pwdata & ~IRQ_WRITABLE);
     if (sel_park) reserved_err = |(i_pwdata & ~PARK_WRITABLE);
     if (sel_shadow) reserved_err = |(i_pwdata & ~MCS_WRITABLE);
+    if (sel_gov_thr) reserved_err = |(i_pwdata & ~THR_WRITABLE);
+    if (sel_gov_lim) reserved_err = |(i_pwdata & ~LIM_WRITABLE);
+    if (sel_weight) reserved_err = |(i_pwdata & ~WEIGHT_WRITABLE);
+    if (sel_rsv_lbuf) reserved_err = |(i_pwdata & ~RSV_LBUF_WRITABLE);
+    if (sel_rsv_core) reserved_err = |(i_pwdata & ~RSV_CORE_WRITABLE);
+    if (sel_rsv_rob) reserved_err = |(i_pwdata & ~RSV_ROB_WRITABLE);
+    if (sel_snap) reserved_err = |(i_pwdata & ~SNAP_WRITABLE);
+    if (sel_win_cfg) reserved_err = |(i_pwdata & ~WIN_CFG_WRITABLE);
   end
+
+  // Field ranges of the policy and window registers
+  always_comb begin
+    range_err = 1'b0;
+    for (int step = 0; step < GOV_STEPS; step++) begin
+      if (sel_gov_thr && (32'(i_pwdata[FIELD_W*step+:BUF_OCC_W]) > MAX_THRESHOLD)) begin
+        range_err = 1'b1;
+      end
+      if (sel_gov_lim && (32'(i_pwdata[NIBBLE_W*step+:ITER_W]) > MAX_ITER)) begin
+        range_err = 1'b1;
+      end
+    end
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (sel_weight && (i_pwdata[FIELD_W*s+:WEIGHT_W] == '0)) begin
+        range_err = 1'b1;
+      end
+      if (sel_rsv_lbuf && (32'(i_pwdata[FIELD_W*s+:BUF_OCC_W]) > MAX_RSV_LBUF)) begin
+        range_err = 1'b1;
+      end
+      if (sel_rsv_core && (32'(i_pwdata[FIELD_W*s+:RSV_CORE_W]) > MAX_RSV_CORE)) begin
+        range_err = 1'b1;
+      end
+      if (sel_rsv_rob && (32'(i_pwdata[FIELD_W*s+:RSV_ROB_W]) > MAX_RSV_ROB)) begin
+        range_err = 1'b1;
+      end
+      if (sel_win_cfg && (32'(i_pwdata[FIELD_W*s+:WIN_LOG2_W]) > WIN_LOG2_MAX)) begin
+        range_err = 1'b1;
+      end
+    end
+  end
+
+  // A transfer whose setup phase falls in reset is checked against the state
+  // after reset, where no commit is pending.
+  assign pending = i_commit_pending & {NUM_STREAMS{i_rst_n}};
 
   // Field checks apply to valid entries only, so writing 0 clears an entry
   assign shadow_err = sel_shadow
-      && (i_commit_pending[shadow_stream]
+      && (pending[shadow_stream]
           || (shadow_wdata.valid
               && ((shadow_wdata.shorten[SHORTEN_ALIGN_W-1:0] != '0)
                   || (32'(shadow_wdata.shorten) > MAX_SHORTEN)
@@ -160,115 +267,204 @@ module btn_csr
   // partial write to one of them is refused here.
   assign local_err  = !mapped
                    || (i_pwrite && ((i_pstrb != 4'hF) || sel_read_only || reserved_err
-                                    || shadow_err));
+                                    || range_err || shadow_err));
   assign ct_forward = mapped && sel_ct && !local_err;
+  assign st_forward = mapped && sel_stat && !local_err;
 
-  // LOCAL READ DATA
-  logic     [           31:0]              read_data;
-  logic                                    ctrl_et_r;
-  logic     [      IRQ_W-1:0]              irq_status_r;
-  logic     [      IRQ_W-1:0]              irq_enable_r;
-  logic     [NUM_STREAMS-1:0][COUNT_W-1:0] hdr_drop_r;
-  logic     [NUM_STREAMS-1:0][COUNT_W-1:0] len_err_r;
-  logic     [  NUM_CORES-1:0]              park_r;
-  mcs_map_t [NUM_STREAMS-1:0]              shadow_r;
+  // REGISTERS
+  logic                                        ctrl_et_r;
+  logic      [      IRQ_W-1:0]                 irq_status_r;
+  logic      [      IRQ_W-1:0]                 irq_enable_r;
+  logic      [NUM_STREAMS-1:0][   COUNT_W-1:0] hdr_drop_r;
+  logic      [NUM_STREAMS-1:0][   COUNT_W-1:0] len_err_r;
+  logic      [  NUM_CORES-1:0]                 park_r;
+  mcs_map_t  [NUM_STREAMS-1:0]                 shadow_r;
+  gov_cfg_t  [NUM_STREAMS-1:0]                 gov_cfg_r;
+  disp_cfg_t                                   disp_cfg_r;
+  logic      [NUM_STREAMS-1:0][WIN_LOG2_W-1:0] win_log2n_r;
 
-  always_comb begin
-    read_data = '0;
-    case (i_paddr)
-      REG_ID:         read_data = ID_VALUE;
-      REG_CTRL:       read_data = 32'(ctrl_et_r);
-      REG_IRQ_STATUS: read_data = 32'(irq_status_r);
-      REG_IRQ_ENABLE: read_data = 32'(irq_enable_r);
-      REG_HDR_DROP0:  read_data = hdr_drop_r[0];
-      REG_HDR_DROP1:  read_data = hdr_drop_r[1];
-      REG_LEN_ERR0:   read_data = len_err_r[0];
-      REG_LEN_ERR1:   read_data = len_err_r[1];
-      REG_CORE_PARK:  read_data = 32'(park_r);
+  // READ DATA
+  // Reads of the local registers, by address, for the setup cycle and for a
+  // transfer taken in reset.
+  function automatic logic [31:0] read_value(input logic [APB_ADDR_W-1:0] addr);
+    logic [31:0] value = '0;
+    case (addr)
+      REG_ID:         value = ID_VALUE;
+      REG_CTRL:       value = 32'(ctrl_et_r);
+      REG_IRQ_STATUS: value = 32'(irq_status_r);
+      REG_IRQ_ENABLE: value = 32'(irq_enable_r);
+      REG_HDR_DROP0:  value = hdr_drop_r[0];
+      REG_HDR_DROP1:  value = hdr_drop_r[1];
+      REG_LEN_ERR0:   value = len_err_r[0];
+      REG_LEN_ERR1:   value = len_err_r[1];
+      REG_CORE_PARK:  value = 32'(park_r);
       REG_CORE_STS: begin
-        read_data[0+:NUM_CORES] = park_r & ~i_core_busy;
-        read_data[CORE_STS_BUSY_LSB+:NUM_CORES] = i_core_busy;
+        value[0+:NUM_CORES] = park_r & ~i_core_busy;
+        value[CORE_STS_BUSY_LSB+:NUM_CORES] = i_core_busy;
       end
       REG_LBUF_OCC: begin
-        read_data[0+:LBUF_OCC_W] = i_lbuf_occupancy[0];
-        read_data[FIELD_W+:LBUF_OCC_W] = i_lbuf_occupancy[1];
-        read_data[2*FIELD_W+:LBUF_OCC_W] = i_lbuf_peak;
+        value[0+:LBUF_OCC_W] = i_lbuf_occupancy[0];
+        value[FIELD_W+:LBUF_OCC_W] = i_lbuf_occupancy[1];
+        value[2*FIELD_W+:LBUF_OCC_W] = i_lbuf_peak;
       end
       REG_ROB_OCC: begin
-        read_data[0+:ROB_OCC_W] = i_rob_occupancy;
-        read_data[2*FIELD_W+:ROB_OCC_W] = i_rob_peak;
+        value[0+:ROB_OCC_W] = i_rob_occupancy;
+        value[2*FIELD_W+:ROB_OCC_W] = i_rob_peak;
+      end
+      REG_GOV_THR0, REG_GOV_THR1: begin
+        for (int step = 0; step < GOV_STEPS; step++) begin
+          value[FIELD_W*step+:BUF_OCC_W] = gov_cfg_r[addr[PAIR_STREAM_BIT]].threshold[step];
+        end
+      end
+      REG_GOV_LIM0, REG_GOV_LIM1: begin
+        for (int step = 0; step < GOV_STEPS; step++) begin
+          value[NIBBLE_W*step+:ITER_W] = gov_cfg_r[addr[PAIR_STREAM_BIT]].limit[step];
+        end
+        value[GOV_HYST_LSB+:HYST_W] = gov_cfg_r[addr[PAIR_STREAM_BIT]].hyst;
+      end
+      REG_GOV_STS: begin
+        for (int s = 0; s < NUM_STREAMS; s++) begin
+          value[FIELD_W*s+:ITER_W] = i_gov_limit[s];
+        end
+      end
+      REG_DISP_WEIGHT: begin
+        for (int s = 0; s < NUM_STREAMS; s++) begin
+          value[FIELD_W*s+:WEIGHT_W] = disp_cfg_r.weight[s];
+        end
+      end
+      REG_RSV_LBUF: begin
+        for (int s = 0; s < NUM_STREAMS; s++) begin
+          value[FIELD_W*s+:BUF_OCC_W] = disp_cfg_r.rsv_lbuf[s];
+        end
+      end
+      REG_RSV_CORE: begin
+        for (int s = 0; s < NUM_STREAMS; s++) begin
+          value[FIELD_W*s+:RSV_CORE_W] = disp_cfg_r.rsv_core[s];
+        end
+      end
+      REG_RSV_ROB: begin
+        for (int s = 0; s < NUM_STREAMS; s++) begin
+          value[FIELD_W*s+:RSV_ROB_W] = disp_cfg_r.rsv_rob[s];
+        end
+      end
+      REG_WIN_CFG: begin
+        for (int s = 0; s < NUM_STREAMS; s++) begin
+          value[FIELD_W*s+:WIN_LOG2_W] = win_log2n_r[s];
+        end
+      end
+      REG_WIN_MEAN0, REG_WIN_MEAN1: begin
+        value[0+:WIN_MEAN_W] = i_win_mean[addr[WIN_MEAN_STREAM_BIT]];
+        value[WIN_COUNT_LSB+:WIN_COUNT_W] = i_win_count[addr[WIN_MEAN_STREAM_BIT]];
       end
       default: begin
-        if (sel_shadow) begin
-          read_data = 32'(shadow_r[shadow_stream][shadow_entry]);
+        if ((addr & MCS_WINDOW_MASK) == REG_MCS_SHADOW_BASE) begin
+          value = 32'(shadow_r[addr[MCS_STREAM_BIT]][addr[MCS_ENTRY_LSB+:ENTRY_W]]);
         end
       end
     endcase
-  end
+    return value;
+  endfunction
 
   // TRANSFER SEQUENCE
   // A transfer is taken in its setup cycle and answered in the next, or when
-  // the code table acknowledges. Taking any selected cycle without a response
-  // pending also covers a transfer whose setup cycle fell inside reset.
+  // the code table or the statistics acknowledge. A local transfer selected in
+  // the last reset cycle is answered in the first cycle after reset, with the
+  // read taken from the registers in that cycle, which hold their reset values.
   logic                  take;
   logic                  ct_ack;
+  logic                  st_ack;
   logic                  pready_r;
   logic                  pslverr_r;
   logic [          31:0] prdata_r;
   logic                  ct_req_r;
+  logic                  st_req_r;
+  logic                  reset_take;
+  logic                  reset_take_r;
   logic                  write_r;
   logic [APB_ADDR_W-1:0] addr_r;
   logic [          31:0] wdata_r;
   logic                  local_write_r;
 
-  assign take   = i_psel && !pready_r && !ct_req_r;
-  assign ct_ack = ct_req_r && i_ct_ack;
+  assign take       = i_psel && !pready_r && !ct_req_r && !st_req_r;
+  assign reset_take = i_psel && !ct_forward && !st_forward;
+  assign ct_ack     = ct_req_r && i_ct_ack;
+  assign st_ack     = st_req_r && i_st_ack;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pready_r      <= 1'b0;
-      pslverr_r     <= 1'b0;
+      pready_r      <= reset_take;
+      pslverr_r     <= reset_take && local_err;
       prdata_r      <= '0;
       ct_req_r      <= 1'b0;
-      local_write_r <= 1'b0;
+      st_req_r      <= 1'b0;
+      reset_take_r  <= reset_take;
+      local_write_r <= reset_take && i_pwrite && !local_err;
     end else begin
       pready_r      <= 1'b0;
       pslverr_r     <= 1'b0;
+      reset_take_r  <= 1'b0;
       local_write_r <= 1'b0;
       if (take) begin
         if (ct_forward) begin
           ct_req_r <= 1'b1;
+        end else if (st_forward) begin
+          st_req_r <= 1'b1;
         end else begin
           pready_r      <= 1'b1;
           pslverr_r     <= local_err;
-          prdata_r      <= local_err ? '0 : read_data;
+          prdata_r      <= local_err ? '0 : read_value(i_paddr);
           local_write_r <= i_pwrite && !local_err;
         end
       end
       if (ct_ack) begin
         ct_req_r <= 1'b0;
       end
+      if (st_ack) begin
+        st_req_r <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (take) begin
+    if (take || !i_rst_n) begin
       write_r <= i_pwrite;
       addr_r  <= i_paddr;
       wdata_r <= i_pwdata;
     end
   end
 
-  // The code table acknowledges in the completion cycle from its own flops,
-  // so its writes and the APB transfer end together. PREADY is also gated by
-  // the reset input to be low in the first cycle of a reset.
-  assign o_pready   = (pready_r || ct_ack) && i_rst_n;
-  assign o_pslverr  = ct_ack ? i_ct_err : pslverr_r;
-  assign o_prdata   = ct_ack ? (i_ct_err ? '0 : i_ct_rdata) : prdata_r;
-  assign o_ct_req   = ct_req_r;
-  assign o_ct_write = write_r;
-  assign o_ct_addr  = addr_r;
-  assign o_ct_wdata = wdata_r;
+  // The code table and the statistics acknowledge in the completion cycle
+  // from their own flops, so their writes and the APB transfer end together.
+  // PREADY is also gated by the reset input to be low in every reset cycle.
+  always_comb begin
+    if (ct_ack) begin
+      o_prdata = i_ct_err ? '0 : i_ct_rdata;
+    end else if (st_ack) begin
+      o_prdata = i_st_rdata;
+    end else if (reset_take_r) begin
+      o_prdata = pslverr_r ? '0 : read_value(addr_r);
+    end else begin
+      o_prdata = prdata_r;
+    end
+  end
+
+  assign o_pready     = (pready_r || ct_ack || st_ack) && i_rst_n;
+  assign o_pslverr    = ct_ack ? i_ct_err : pslverr_r;
+  assign o_ct_req     = ct_req_r;
+  assign o_ct_write   = write_r;
+  assign o_ct_addr    = addr_r;
+  assign o_ct_wdata   = wdata_r;
+  assign o_st_req     = st_req_r;
+  assign o_st_stream  = addr_r[STAT_STREAM_BIT];
+  assign o_st_entry   = addr_r[STAT_ENTRY_LSB+:ENTRY_W];
+  assign o_st_counter = addr_r[STAT_COUNTER_LSB+:STAT_COUNTER_W];
+
+  // The ingress needs an abort one cycle ahead to hold its registered TREADY
+  // low in the access cycle, so this decode comes straight from the pins.
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_abort_next
+    assign o_abort_next[s] = i_psel && !i_penable && i_pwrite && (i_paddr == REG_ING_ABORT)
+        && i_pwdata[s];
+  end
 
   // LOCAL WRITES
   // Writes take effect in the response cycle, from the captured transfer.
@@ -278,6 +474,14 @@ module btn_csr
   logic               wr_irq_enable;
   logic               wr_park;
   logic               wr_shadow;
+  logic               wr_gov_thr;
+  logic               wr_gov_lim;
+  logic               wr_weight;
+  logic               wr_rsv_lbuf;
+  logic               wr_rsv_core;
+  logic               wr_rsv_rob;
+  logic               wr_snap;
+  logic               wr_win_cfg;
   logic               wr_stream;
   logic [ENTRY_W-1:0] wr_entry;
 
@@ -287,6 +491,14 @@ module btn_csr
   assign wr_irq_enable = local_write_r && (addr_r == REG_IRQ_ENABLE);
   assign wr_park       = local_write_r && (addr_r == REG_CORE_PARK);
   assign wr_shadow     = local_write_r && ((addr_r & MCS_WINDOW_MASK) == REG_MCS_SHADOW_BASE);
+  assign wr_gov_thr    = local_write_r && ((addr_r == REG_GOV_THR0) || (addr_r == REG_GOV_THR1));
+  assign wr_gov_lim    = local_write_r && ((addr_r == REG_GOV_LIM0) || (addr_r == REG_GOV_LIM1));
+  assign wr_weight     = local_write_r && (addr_r == REG_DISP_WEIGHT);
+  assign wr_rsv_lbuf   = local_write_r && (addr_r == REG_RSV_LBUF);
+  assign wr_rsv_core   = local_write_r && (addr_r == REG_RSV_CORE);
+  assign wr_rsv_rob    = local_write_r && (addr_r == REG_RSV_ROB);
+  assign wr_snap       = local_write_r && (addr_r == REG_STAT_SNAP);
+  assign wr_win_cfg    = local_write_r && (addr_r == REG_WIN_CFG);
   assign wr_stream     = addr_r[MCS_STREAM_BIT];
   assign wr_entry      = addr_r[MCS_ENTRY_LSB+:ENTRY_W];
 
@@ -325,6 +537,54 @@ module btn_csr
   assign o_core_park  = park_r;
   assign o_map_shadow = shadow_r;
 
+  // GOVERNOR, DISPATCH AND WINDOW SETTINGS
+  logic win_restart_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gov_cfg_r     <= {NUM_STREAMS{GOV_CFG_RESET}};
+      disp_cfg_r    <= DISP_CFG_RESET;
+      win_log2n_r   <= {NUM_STREAMS{WIN_LOG2_W'(WIN_LOG2_RESET)}};
+      win_restart_r <= 1'b0;
+    end else begin
+      win_restart_r <= wr_win_cfg;
+      for (int step = 0; step < GOV_STEPS; step++) begin
+        if (wr_gov_thr) begin
+          gov_cfg_r[addr_r[PAIR_STREAM_BIT]].threshold[step] <= wdata_r[FIELD_W*step+:BUF_OCC_W];
+        end
+        if (wr_gov_lim) begin
+          gov_cfg_r[addr_r[PAIR_STREAM_BIT]].limit[step] <= wdata_r[NIBBLE_W*step+:ITER_W];
+        end
+      end
+      if (wr_gov_lim) begin
+        gov_cfg_r[addr_r[PAIR_STREAM_BIT]].hyst <= wdata_r[GOV_HYST_LSB+:HYST_W];
+      end
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (wr_weight) begin
+          disp_cfg_r.weight[s] <= wdata_r[FIELD_W*s+:WEIGHT_W];
+        end
+        if (wr_rsv_lbuf) begin
+          disp_cfg_r.rsv_lbuf[s] <= wdata_r[FIELD_W*s+:BUF_OCC_W];
+        end
+        if (wr_rsv_core) begin
+          disp_cfg_r.rsv_core[s] <= wdata_r[FIELD_W*s+:RSV_CORE_W];
+        end
+        if (wr_rsv_rob) begin
+          disp_cfg_r.rsv_rob[s] <= wdata_r[FIELD_W*s+:RSV_ROB_W];
+        end
+        if (wr_win_cfg) begin
+          win_log2n_r[s] <= wdata_r[FIELD_W*s+:WIN_LOG2_W];
+        end
+      end
+    end
+  end
+
+  assign o_gov_cfg       = gov_cfg_r;
+  assign o_disp_cfg      = disp_cfg_r;
+  assign o_win_log2n     = win_log2n_r;
+  assign o_win_restart   = win_restart_r;
+  assign o_stat_snapshot = wr_snap && wdata_r[0];
+
   // INTERRUPT CAUSES
   // A cause that arrives in the cycle of its W1C write stays set.
   logic [IRQ_W-1:0] irq_events;
@@ -340,6 +600,8 @@ module btn_csr
     irq_events[IRQ_LEN_ERR1] = i_len_err[1];
     irq_events[IRQ_COMMIT0]  = i_commit_landed[0];
     irq_events[IRQ_COMMIT1]  = i_commit_landed[1];
+    irq_events[IRQ_WIN0]     = i_win_done[0];
+    irq_events[IRQ_WIN1]     = i_win_done[1];
     irq_clear                = wr_irq_status ? wdata_r[IRQ_W-1:0] : '0;
     irq_status_nxt           = (irq_status_r & ~irq_clear) | irq_events;
   end
@@ -368,7 +630,6 @@ module btn_csr
       end
     end
   end
-
   // ASSERTIONS
 `ifndef SYNTHESIS
   if (NUM_CORES > FIELD_W || LBUF_OCC_W > FIELD_W || ROB_OCC_W > FIELD_W) begin : g_size_check
@@ -414,6 +675,14 @@ module btn_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ct_req && i_ct_ack |=> !o_ct_req);
   a_ct_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ct_req |-> i_psel && i_penable);
+  a_st_ack_has_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_st_ack |-> o_st_req);
+  a_st_req_drops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_st_req && i_st_ack |=> !o_st_req);
+  a_st_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_st_req |-> i_psel && i_penable);
+  a_one_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ct_req && o_st_req));
   a_irq_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(irq_status_r & irq_enable_r));
   a_shadow_frozen :

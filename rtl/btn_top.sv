@@ -169,10 +169,36 @@ module btn_top
   core_status_t [    NUM_CORES-1:0]                  unload_status;
 
   // ITERATION LIMIT
-  // Every core sees the full limit until an iteration governor drives this.
+  // Temporary tie-off until the governor drives the limit. The cores and
+  // GOV_STS see 8 for both streams.
   logic         [  NUM_STREAMS-1:0][     ITER_W-1:0] iter_limit;
 
   assign iter_limit = '{default: ITER_W'(MAX_ITER)};
+
+  // POLICY SETTINGS
+  gov_cfg_t  [   NUM_STREAMS-1:0]                  gov_cfg;
+  disp_cfg_t                                       disp_cfg;
+  logic      [   NUM_STREAMS-1:0]                  abort_next;
+
+  // STATISTICS
+  logic                                            stat_snapshot;
+  logic      [   NUM_STREAMS-1:0][ WIN_LOG2_W-1:0] win_log2n;
+  logic                                            win_restart;
+  logic      [   NUM_STREAMS-1:0][ WIN_MEAN_W-1:0] win_mean;
+  logic      [   NUM_STREAMS-1:0][WIN_COUNT_W-1:0] win_count;
+  logic      [   NUM_STREAMS-1:0]                  win_done;
+  logic                                            st_req;
+  logic                                            st_stream;
+  logic      [       ENTRY_W-1:0]                  st_entry;
+  logic      [STAT_COUNTER_W-1:0]                  st_counter;
+  logic                                            st_ack;
+  logic      [        STAT_W-1:0]                  st_rdata;
+  logic      [   NUM_STREAMS-1:0]                  stat_in_valid;
+  logic      [   NUM_STREAMS-1:0]                  stat_in_ready;
+  logic      [   NUM_STREAMS-1:0]                  stat_in_last;
+  logic      [   NUM_STREAMS-1:0][    ENTRY_W-1:0] stat_in_entry;
+  logic                                            cw_done;
+  logic      [       ENTRY_W-1:0]                  cw_entry;
 
   // REGISTER BLOCK
   btn_csr #(
@@ -181,6 +207,7 @@ module btn_top
       .NUM_CORES(NUM_CORES),
       .SLOTS(SLOTS),
       .NUM_CODES(NUM_CODES),
+      .ROB_DEPTH(ROB_DEPTH),
       .LBUF_OCC_W(LBUF_OCC_W),
       .ROB_OCC_W(ROB_OCC_W)
   ) u_csr (
@@ -209,6 +236,7 @@ module btn_top
       .i_commit_landed(commit_landed),
       .o_early_term(early_term),
       .o_abort(abort),
+      .o_abort_next(abort_next),
       .i_hdr_err(hdr_err),
       .i_len_err(len_err),
       .o_core_park(core_park),
@@ -216,7 +244,73 @@ module btn_top
       .i_lbuf_occupancy(lbuf_occupancy),
       .i_lbuf_peak(lbuf_peak),
       .i_rob_occupancy(rob_occupancy),
-      .i_rob_peak(rob_peak)
+      .i_rob_peak(rob_peak),
+      .o_gov_cfg(gov_cfg),
+      .i_gov_limit(iter_limit),
+      .o_disp_cfg(disp_cfg),
+      .o_stat_snapshot(stat_snapshot),
+      .o_win_log2n(win_log2n),
+      .o_win_restart(win_restart),
+      .i_win_mean(win_mean),
+      .i_win_count(win_count),
+      .i_win_done(win_done),
+      .o_st_req(st_req),
+      .o_st_stream(st_stream),
+      .o_st_entry(st_entry),
+      .o_st_counter(st_counter),
+      .i_st_ack(st_ack),
+      .i_st_rdata(st_rdata)
+  );
+
+  // STATISTICS
+  // Stream p counts at LLR port p. TRX stream 1 counts at the encoder input,
+  // and its encoded frames come from the encoder output.
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_stat_port
+    assign stat_in_valid[port] = i_llr_tvalid[port];
+    assign stat_in_ready[port] = o_llr_tready[port];
+    assign stat_in_last[port]  = i_llr_tlast[port];
+    assign stat_in_entry[port] = i_llr_tuser[port][ENTRY_W-1:0];
+  end
+
+  if (BUILD == BUILD_TRX) begin : g_stat_enc
+    assign stat_in_valid[1] = i_enc_tvalid;
+    assign stat_in_ready[1] = o_enc_tready;
+    assign stat_in_last[1]  = i_enc_tlast;
+    assign stat_in_entry[1] = i_enc_tuser[ENTRY_W-1:0];
+  end
+
+  // Temporary tie-off until the encoder drives its frame-sent event
+  assign cw_done  = 1'b0;
+  assign cw_entry = '0;
+
+  btn_stat #(
+      .BUILD(BUILD)
+  ) u_stat (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_in_valid(stat_in_valid),
+      .i_in_ready(stat_in_ready),
+      .i_in_last(stat_in_last),
+      .i_in_entry(stat_in_entry),
+      .i_in_abort(abort),
+      .i_out_valid(o_out_tvalid),
+      .i_out_ready(i_out_tready),
+      .i_out_last(o_out_tlast),
+      .i_out_status(o_out_tuser),
+      .i_cw_done(cw_done),
+      .i_cw_entry(cw_entry),
+      .i_snapshot(stat_snapshot),
+      .i_win_log2n(win_log2n),
+      .i_win_restart(win_restart),
+      .o_win_mean(win_mean),
+      .o_win_count(win_count),
+      .o_win_done(win_done),
+      .i_rd_req(st_req),
+      .i_rd_stream(st_stream),
+      .i_rd_entry(st_entry),
+      .i_rd_counter(st_counter),
+      .o_rd_ack(st_ack),
+      .o_rd_data(st_rdata)
   );
 
   // CODE TABLE

@@ -3,6 +3,8 @@ btn_core_pkg.sv
 btn_ram_1r1w.sv
 btn_ram_1p.sv
 btn_csr.sv
+btn_stat_rmw.sv
+btn_stat.sv
 btn_ctab_bank.sv
 btn_ctab_commit.sv
 btn_ctab.sv
