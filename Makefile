@@ -90,11 +90,12 @@ include dv/mutants/mutants.mk
 # BUILD_DIR, and a suite whose rules are missing fails the target.
 export CORE_BUILD := $(abspath $(BUILD_DIR))/coretb
 export TOPTB_BUILD := $(abspath $(BUILD_DIR))/toptb
-SUITE_FILES := dv/core/core.mk dv/top/top.mk
+export STAT_BUILD := $(abspath $(BUILD_DIR))/stat
+SUITE_FILES := dv/core/core.mk dv/stat/stat.mk dv/top/top.mk
 include $(wildcard $(SUITE_FILES))
 MISSING_SUITES := $(filter-out $(wildcard $(SUITE_FILES)),$(SUITE_FILES))
 TEST_SUITES := model-test $(if $(wildcard dv/core/core.mk),core-test) \
-  $(if $(wildcard dv/top/top.mk),toptb-test)
+  $(if $(wildcard dv/stat/stat.mk),stat-test) $(if $(wildcard dv/top/top.mk),toptb-test)
 
 test: $(TEST_SUITES)
 ifneq ($(MISSING_SUITES),)

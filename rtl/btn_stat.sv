@@ -102,6 +102,7 @@ module btn_stat
     end
   end
 
+  logic                                      event_bank_r;
   logic       [NUM_STREAMS-1:0]              frame_valid_r;
   logic       [NUM_STREAMS-1:0][ENTRY_W-1:0] frame_entry_r;
   frame_inc_t [NUM_STREAMS-1:0]              frame_inc_r;
@@ -116,6 +117,7 @@ module btn_stat
   end
 
   always_ff @(posedge i_clk) begin
+    event_bank_r     <= live_r;
     frame_entry_r    <= frame_entry;
     frame_inc_r      <= frame_inc;
     out_iterations_r <= i_out_status.iterations;
@@ -201,6 +203,7 @@ module btn_stat
         .i_live(live_r),
         .i_snapshot(i_snapshot),
         .i_valid(frame_valid_r[s]),
+        .i_bank(event_bank_r),
         .i_addr(frame_entry_r[s]),
         .i_inc(frame_inc_r[s]),
         .o_rd_busy(frame_busy[s]),
@@ -219,6 +222,7 @@ module btn_stat
         .i_live(live_r),
         .i_snapshot(i_snapshot),
         .i_valid(flush_valid_r[s]),
+        .i_bank(event_bank_r),
         .i_addr(flush_entry_r[s]),
         .i_inc(flush_count_r[s]),
         .o_rd_busy(flush_busy[s]),
@@ -300,6 +304,7 @@ module btn_stat
     if ((s == 0) || (BUILD == BUILD_RX2)) begin : g_kept
       logic                    frame;
       logic                    complete;
+      logic [  WIN_LOG2_W-1:0] log2n_r;
       logic [WIN_FRAMES_W-1:0] frames_r;
       logic [   WIN_SUM_W-1:0] sum_r;
       logic [   WIN_SUM_W-1:0] sum_nxt;
@@ -309,11 +314,18 @@ module btn_stat
       logic [ WIN_COUNT_W-1:0] windows_r;
       logic                    done_r;
 
+      // The window length travels with the frame event, so a frame delivered
+      // in the cycle of a WIN_CFG write completes its window under the old
+      // length before the restart clears the sum.
+      always_ff @(posedge i_clk) begin
+        log2n_r <= i_win_log2n[s];
+      end
+
       assign frame       = frame_valid_r[s];
       assign sum_nxt     = sum_r + WIN_SUM_W'(out_iterations_r);
-      assign window_last = (WIN_FRAMES_W'(1) << i_win_log2n[s]) - WIN_FRAMES_W'(1);
+      assign window_last = (WIN_FRAMES_W'(1) << log2n_r) - WIN_FRAMES_W'(1);
       assign complete    = frame && (frames_r == window_last);
-      assign mean        = WIN_MEAN_W'({sum_nxt, MEAN_FRACTION_W'(0)} >> i_win_log2n[s]);
+      assign mean        = WIN_MEAN_W'({sum_nxt, MEAN_FRACTION_W'(0)} >> log2n_r);
 
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
@@ -323,16 +335,14 @@ module btn_stat
           windows_r <= '0;
           done_r    <= 1'b0;
         end else begin
-          done_r <= 1'b0;
-          if (i_win_restart) begin
-            frames_r <= '0;
-            sum_r    <= '0;
-          end else if (complete) begin
-            frames_r  <= '0;
-            sum_r     <= '0;
+          done_r <= complete;
+          if (complete) begin
             mean_r    <= mean;
             windows_r <= windows_r + 1'b1;
-            done_r    <= 1'b1;
+          end
+          if (i_win_restart || complete) begin
+            frames_r <= '0;
+            sum_r    <= '0;
           end else if (frame) begin
             frames_r <= frames_r + 1'b1;
             sum_r    <= sum_nxt;

@@ -14,8 +14,9 @@ module btn_stat_rmw #(
     input logic i_live,     // bank that counts
     input logic i_snapshot, // the banks swap at the end of this cycle
 
-    // UPDATES TO THE LIVE BANK
+    // UPDATES, each with the bank that was live in the cycle of its event
     input logic                           i_valid,
+    input logic                           i_bank,
     input logic [  ADDR_W-1:0]            i_addr,
     input logic [COUNTERS-1:0][INC_W-1:0] i_inc,
 
@@ -59,6 +60,7 @@ module btn_stat_rmw #(
 
   // A snapshot drops updates still on their way to the bank that becomes live,
   // because their interval is discarded.
+  assign a_keep = i_valid && !(i_snapshot && (i_bank != i_live));
   assign b_keep = b_valid_r && !(i_snapshot && (b_bank_r != i_live));
   assign c_keep = c_valid_r && !(i_snapshot && (c_bank_r != i_live));
 
@@ -86,15 +88,15 @@ module btn_stat_rmw #(
       c_valid_r <= 1'b0;
       d_valid_r <= 1'b0;
     end else begin
-      b_valid_r <= i_valid;
+      b_valid_r <= a_keep;
       c_valid_r <= b_keep;
       d_valid_r <= c_keep;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    b_bank_r  <= i_live;
-    b_stale_r <= stale_r[i_live][i_addr];
+    b_bank_r  <= i_bank;
+    b_stale_r <= stale_r[i_bank][i_addr];
     b_addr_r  <= i_addr;
     b_inc_r   <= i_inc;
     c_bank_r  <= b_bank_r;
@@ -126,8 +128,8 @@ module btn_stat_rmw #(
     logic [ADDR_W-1:0] rd_addr;
     logic              wr_en;
 
-    assign rd_en   = (i_valid && (i_live == 1'(bank))) || (i_rd_en && (i_live != 1'(bank)));
-    assign rd_addr = (i_live == 1'(bank)) ? i_addr : i_rd_addr;
+    assign rd_en   = (i_valid && (i_bank == 1'(bank))) || (i_rd_en && (i_live != 1'(bank)));
+    assign rd_addr = (i_rd_en && (i_live != 1'(bank))) ? i_rd_addr : i_addr;
     assign wr_en   = c_keep && (c_bank_r == 1'(bank));
 
     btn_ram_1r1w #(
@@ -155,7 +157,8 @@ module btn_stat_rmw #(
     end
   end
 
-  assign o_rd_busy = (b_valid_r && (b_bank_r != i_live)) || (c_valid_r && (c_bank_r != i_live));
+  assign o_rd_busy = (i_valid && (i_bank != i_live)) || (b_valid_r && (b_bank_r != i_live))
+      || (c_valid_r && (c_bank_r != i_live));
   assign o_rd_data = rd_stale_r ? '0 : ram_data[rd_bank_r];
 
   // ASSERTIONS
@@ -164,6 +167,8 @@ module btn_stat_rmw #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> !o_rd_busy);
   a_no_snapshot_in_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> !i_snapshot);
+  a_one_read_per_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en && i_valid |-> (i_bank == i_live));
   a_snapshot_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snapshot |=> !i_snapshot);
 `endif

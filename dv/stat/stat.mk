@@ -1,0 +1,29 @@
+STAT_MK := $(abspath $(lastword $(MAKEFILE_LIST)))
+STAT_ROOT := $(abspath $(dir $(STAT_MK))/../..)
+STAT_BUILD ?= $(STAT_ROOT)/build/stat
+STAT_JOBS ?= 3
+STAT_SEEDS ?= 1 2 3
+VERILATOR ?= verilator
+PYTHON ?= python3
+
+STAT_OUT = $(abspath $(STAT_BUILD))
+STAT_RTL := rtl/btn_pkg.sv rtl/btn_ram_1r1w.sv rtl/btn_stat_rmw.sv rtl/btn_stat.sv
+STAT_SOURCES := $(addprefix $(STAT_ROOT)/,$(STAT_RTL) dv/stat/btn_stat_tb.sv)
+STAT_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
+  -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --top-module btn_stat_tb -j $(STAT_JOBS)
+
+.PHONY: stat-test
+
+# One simulator per build (trx, rx2). The old binary goes first, so a failed
+# build leaves none to run and the test fails.
+$(STAT_OUT)/%/obj/btn_stat_tb: $(STAT_SOURCES)
+	rm -f $@
+	mkdir -p $(STAT_OUT)/$*
+	cd $(STAT_ROOT) && $(VERILATOR) $(STAT_FLAGS) -GBUILD=$(if $(filter rx2,$*),1,0) \
+	  $(STAT_RTL) dv/stat/btn_stat_tb.sv --Mdir $(STAT_OUT)/$*/obj -o btn_stat_tb \
+	  > $(STAT_OUT)/$*/build.log 2>&1 || (tail -40 $(STAT_OUT)/$*/build.log; exit 1)
+
+stat-test: $(STAT_OUT)/trx/obj/btn_stat_tb $(STAT_OUT)/rx2/obj/btn_stat_tb
+	cd $(STAT_ROOT) && $(PYTHON) dv/stat/stat_test.py --build-dir $(STAT_OUT)/runs \
+	  --seeds $(STAT_SEEDS) --sim trx=$(STAT_OUT)/trx/obj/btn_stat_tb \
+	  --sim rx2=$(STAT_OUT)/rx2/obj/btn_stat_tb
