@@ -18,6 +18,22 @@
 #define BTN_REG_CORE_STS       0x0034u
 #define BTN_REG_LBUF_OCC       0x0038u
 #define BTN_REG_ROB_OCC        0x003Cu
+#define BTN_REG_GOV_THR0       0x0040u
+#define BTN_REG_GOV_THR1       0x0044u
+#define BTN_REG_GOV_LIM0       0x0048u
+#define BTN_REG_GOV_LIM1       0x004Cu
+#define BTN_REG_GOV_STS        0x0050u
+#define BTN_REG_DISP_WEIGHT    0x0054u
+#define BTN_REG_RSV_LBUF       0x0058u
+#define BTN_REG_RSV_CORE       0x005Cu
+#define BTN_REG_RSV_ROB        0x0060u
+#define BTN_REG_STAT_SNAP      0x0064u
+#define BTN_REG_WIN_CFG        0x0068u
+#define BTN_REG_WIN_MEAN0      0x006Cu
+#define BTN_REG_WIN_MEAN1      0x0070u
+#define BTN_REG_GOV_THR(s)     (BTN_REG_GOV_THR0 + (s) * 4u)
+#define BTN_REG_GOV_LIM(s)     (BTN_REG_GOV_LIM0 + (s) * 4u)
+#define BTN_REG_WIN_MEAN(s)    (BTN_REG_WIN_MEAN0 + (s) * 4u)
 
 #define BTN_REG_CODE_BASE      0x0200u
 #define BTN_REG_CODE_STRIDE    0x10u
@@ -29,6 +45,10 @@
 #define BTN_REG_MCS_ACTIVE_BASE 0x0500u
 #define BTN_REG_MCS_SHADOW(s, e) (BTN_REG_MCS_SHADOW_BASE + (s) * 0x40u + (e) * 4u)
 #define BTN_REG_MCS_ACTIVE(s, e) (BTN_REG_MCS_ACTIVE_BASE + (s) * 0x40u + (e) * 4u)
+
+#define BTN_REG_STAT_BASE      0x1000u
+#define BTN_REG_STAT(s, e, k) \
+  (BTN_REG_STAT_BASE + (s) * 0x400u + (e) * 0x40u + (k) * 4u)
 
 #define BTN_REG_CT_DATA_BASE   0x8000u
 #define BTN_REG_CT_DATA(n, r, c) \
@@ -43,6 +63,7 @@
 #define BTN_MAX_ROWS      10u
 #define BTN_MAX_ROW_BLOCKS 32u
 #define BTN_MAX_ITER      8u
+#define BTN_BUF_SLOTS     16u
 
 /* ID */
 #define BTN_ID_MAGIC_SHIFT   0u
@@ -82,7 +103,8 @@
 #define BTN_IRQ_HDR_ERR(s)   (1u << (0u + (s)))
 #define BTN_IRQ_LEN_ERR(s)   (1u << (2u + (s)))
 #define BTN_IRQ_COMMIT(s)    (1u << (4u + (s)))
-#define BTN_IRQ_ALL          0x0000003Fu
+#define BTN_IRQ_WIN(s)       (1u << (6u + (s)))
+#define BTN_IRQ_ALL          0x000000FFu
 
 /* CORE_PARK and CORE_STS */
 #define BTN_CORE_PARK(c)         (1u << (c))
@@ -99,6 +121,64 @@
 #define BTN_ROB_OCC_USED_SHIFT   0u
 #define BTN_ROB_OCC_PEAK_SHIFT   16u
 #define BTN_ROB_OCC_FIELD_MASK   0xFFu
+
+/* GOV_THR0/1: threshold T_i of step i, 0 disables the step */
+#define BTN_GOV_STEPS             4u
+#define BTN_GOV_THR_SHIFT(i)      (8u * (i))
+#define BTN_GOV_THR_FIELD_MASK    0x1Fu
+#define BTN_GOV_THR_MAX           16u
+#define BTN_GOV_THR_RESET         0x0F0D0B09u
+
+/* GOV_LIM0/1: limit L_i of step i and the hysteresis in slots */
+#define BTN_GOV_LIM_SHIFT(i)      (4u * (i))
+#define BTN_GOV_LIM_FIELD_MASK    0xFu
+#define BTN_GOV_LIM_MAX           8u
+#define BTN_GOV_LIM_HYST_SHIFT    16u
+#define BTN_GOV_LIM_HYST_MASK     0x000F0000u
+#define BTN_GOV_LIM_RESET         0x00022346u
+
+/* GOV_STS: current limit per stream */
+#define BTN_GOV_STS_SHIFT(s)      (8u * (s))
+#define BTN_GOV_STS_FIELD_MASK    0xFu
+
+/* DISP_WEIGHT and the RSV_* reserves, one byte lane per stream */
+#define BTN_STREAM_FIELD_SHIFT(s) (8u * (s))
+#define BTN_DISP_WEIGHT_MASK      0xFu
+#define BTN_DISP_WEIGHT_MIN       1u
+#define BTN_DISP_WEIGHT_RESET     0x00000101u
+#define BTN_RSV_LBUF_MASK         0x1Fu
+#define BTN_RSV_LBUF_MAX          8u
+#define BTN_RSV_LBUF_RESET        0x00000404u
+#define BTN_RSV_CORE_MASK         0x3Fu
+#define BTN_RSV_CORE_MAX(cores, slots) ((cores) * (slots) / 2u)
+#define BTN_RSV_CORE_RESET        0x00000808u
+#define BTN_RSV_ROB_MASK          0x7Fu
+#define BTN_RSV_ROB_MAX(depth)    ((depth) / 2u)
+#define BTN_RSV_ROB_RESET         0x00001010u
+
+/* STAT_SNAP */
+#define BTN_STAT_SNAP_TAKE        0x00000001u
+
+/* WIN_CFG: LOG2N per stream, the window is 2^LOG2N frames */
+#define BTN_WIN_CFG_SHIFT(s)      (8u * (s))
+#define BTN_WIN_CFG_FIELD_MASK    0xFu
+#define BTN_WIN_LOG2N_MAX         12u
+#define BTN_WIN_CFG_RESET         0x00000606u
+
+/* WIN_MEAN0/1: mean iterations with eight fraction bits, and windows completed */
+#define BTN_WIN_MEAN_MASK         0x00000FFFu
+#define BTN_WIN_MEAN_FRACTION_BITS 8u
+#define BTN_WIN_MEAN_WINDOWS_SHIFT 16u
+#define BTN_WIN_MEAN_WINDOWS_MASK 0xFFFF0000u
+
+/* STAT counters, index k of BTN_REG_STAT(s, e, k) */
+#define BTN_STAT_FRAMES           0u
+#define BTN_STAT_PARITY_FAIL      1u
+#define BTN_STAT_CORRECTED        2u
+#define BTN_STAT_GOV_CUT          3u
+#define BTN_STAT_BACKPRESSURE     4u
+#define BTN_STAT_ITER(n)          (4u + (n))  /* n = 1 to 8 iterations */
+#define BTN_STAT_COUNTERS         13u
 
 /* CODE[n] +0 */
 #define BTN_CODE_ROWS_SHIFT     0u
