@@ -23,7 +23,7 @@ Unit        Job
 ==========  ==================================================================
 btn_top     Wires the units for either build
 btn_csr     APB4 slave, control and status registers, MCS shadow maps,
-            interrupt
+            governor, dispatch and window settings, interrupt
 btn_ctab    Code-table banks, code settings, write checks, bank references,
             active maps and commit landing
 btn_ing     One per LLR port: header lookup, length checks, saturation,
@@ -36,6 +36,8 @@ btn_core    Layered offset min-sum with four interleaved frame slots
 btn_cnu     Z check nodes of up to 32 inputs, two pipeline stages
 btn_rob     Completion arbiter, result storage, in-order delivery per stream,
             bank reference release, egress packing
+btn_stat    Counters per stream and MCS entry in two-bank RAMs, the counter
+            snapshot and the windowed mean iteration count
 ==========  ==================================================================
 
 Internal buses
@@ -128,3 +130,137 @@ acceptance. The ROB pulses ``o_ref_dec`` when a frame's result is written. The
 ingress reports ``o_in_frame`` (a frame in progress or a first beat offered)
 and ``o_frame_end`` (a TLAST accepted or an abort), which the code table uses
 to land commits.
+
+Register block
+--------------
+
+``btn_csr`` takes a transfer in its setup cycle. A local register answers in
+the next cycle from flops, and the write lands at the end of that cycle from
+the captured address and data. The code table and the statistics get a held
+request (``o_ct_req``, ``o_st_req``) and end the transfer with their
+acknowledge, so only those registers add wait states.
+
+A transfer that is selected in the last reset cycle is captured during reset
+and answered in the first cycle after it, so it has no wait state. Its read
+data comes from the registers in that cycle, which hold their reset values,
+and its error check treats every commit as not pending. Transfers to the code
+table or the statistics are taken in the first cycle after reset as usual.
+
+``o_abort_next`` decodes an ING_ABORT write from the APB pins in its setup
+cycle, so the ingress can drop its registered TREADY for the access cycle.
+``o_stat_snapshot`` is high in the access cycle of a STAT_SNAP write of 1.
+``o_win_restart`` follows a WIN_CFG write by one cycle, together with the new
+LOG2N values.
+
+Statistics
+----------
+
+Counter storage
+~~~~~~~~~~~~~~~
+
+Each stream has two counter blocks (``btn_stat_rmw``), each with two RAM
+banks of 16 words (one word per MCS entry):
+
+===============  ==========  ===============================================
+Block            Word        Updated by
+===============  ==========  ===============================================
+Frame counters   12 x 32 b   A delivered frame (TRX stream 1: an encoded
+                             frame), once, in the cycle its last beat is
+                             accepted
+Backpressure     32 b        The stall cycles of an input frame, once, when
+                             the frame ends
+===============  ==========  ===============================================
+
+The four blocks hold 26,624 bits. A frame-counter bank (6,144 bits) is over
+the flow's 4,096-bit array limit and needs a macro or a split word once the
+RAM wrapper maps to macros.
+
+Stall cycles add up in a 32-bit flop counter per stream while a frame is
+offered or in progress. When the frame's last beat is accepted, or an abort
+closes it, the sum goes to the RAM with the entry of the frame, and a zero
+sum is not written. A stall in the cycle that closes a frame belongs to the
+next frame, because the ingress takes that beat as a first beat.
+
+Update rate
+~~~~~~~~~~~
+
+We keep every block at one update a cycle at most, so no queue is needed:
+
+- The egress accepts one last beat a cycle, and a delivered frame touches
+  only the frame block of its own stream.
+- The encoder output ends a frame every three cycles at most and touches only
+  stream 1's frame block. In TRX the egress never carries stream 1, and RX2
+  has no encoder, so the two never meet in one block.
+- Each input port ends one frame a cycle at most (a one-beat frame, possibly
+  with a bad header) and touches only its own backpressure block. The ingress
+  holds TREADY low in a cycle that closes a frame by abort, so a port never
+  ends two frames in one cycle.
+
+In the worst cycle the unit therefore writes four words (one delivered
+frame, one encoded frame and two flushes), each in a different block.
+
+Read-modify-write pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Events are registered at the unit's inputs together with the bank that was
+live in their cycle. A block then reads the word (stage A), adds the
+increments to the read value (stage B) and writes the sum (stage C). The RAM
+returns the old word when it is read and written in the same cycle, so the
+sum of stage C and the sum written one cycle earlier (stage D) are forwarded
+into stage B when the bank and entry match. Updates to one entry in
+consecutive cycles therefore add up without a stall.
+
+Snapshot
+~~~~~~~~
+
+One bank of each block is live and counts, and the other is frozen and holds
+the last completed interval. A STAT_SNAP write swaps the roles at the end of
+its access cycle. Events of that cycle carry the old live bank, so they land
+in the interval that the write ends, as the specification requires. Every
+word has a stale flag in flops, and a stale word reads as 0. The snapshot sets
+every flag of the new live bank, which clears that bank in one cycle without
+touching the RAM, and the first update of a word clears its flag. Reset sets
+every flag of both banks, so every count reads 0 until the first snapshot.
+
+Updates of the ending interval are still in the pipeline for up to three
+cycles after the swap and complete into the frozen bank. A STAT read waits
+until none is left, then reads the frozen bank through its own read port,
+so reads never take a cycle from the updates. A read completes with two wait
+states, or up to two more right after a snapshot. Two snapshots two cycles
+apart discard the short interval between them, and its updates still in the
+pipeline are dropped rather than written into the new live bank.
+
+Windowed mean
+~~~~~~~~~~~~~
+
+Each stream with an egress keeps a 13-bit frame count and a 16-bit sum of
+iterations in flops. The frame that makes the count reach 2^LOG2N loads
+WIN_MEAN with the sum, eight fraction bits appended, shifted right by LOG2N,
+increments WINDOWS and pulses the stream's WIN cause, and the sum and count
+restart. The update is two cycles after the frame's last egress beat, and the
+WIN cause is set one cycle later. A frame delivered in the cycle of a WIN_CFG
+write still counts in the old window and can complete it. Frames from the
+next cycle on count in the new window.
+
+Verification
+~~~~~~~~~~~~
+
+``make stat-test`` runs the unit against an independent Python model
+(``dv/stat/stat_test.py``) for both builds and three seeds each. Stimulus
+alternates bursts of one-beat egress frames every cycle with one-beat input
+frames that end every other cycle on both ports, a small set of entries so
+that consecutive updates meet in one word, aborts, multi-beat frames,
+snapshots during bursts (including two snapshots two cycles apart), window
+restarts and LOG2N of 0 to 12. After every snapshot every counter of both
+streams is read while counting goes on.
+
+==========================================  ==========  =============
+Figure (seed 1)                             TRX         RX2
+==========================================  ==========  =============
+Counter reads checked                       2,912       2,912
+Most RAM words written in one cycle         4           3
+Cycles with three or more words written     991         332
+Longest run of egress frames, cycles        92          92
+Same word updated in consecutive cycles     1,508       776
+Windows completed, stream 0 and stream 1    2,138, 0    1,098, 1,462
+==========================================  ==========  =============
