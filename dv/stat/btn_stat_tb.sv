@@ -8,31 +8,31 @@ module btn_stat_tb;
   localparam int DRAIN_CYCLES = 8;
   localparam int READS_PER_WINDOW = NUM_STREAMS * MCS_ENTRIES * STAT_COUNTERS;
 
-  logic                                           clk = 1'b0;
-  logic                                           rst_n = 1'b0;
-  logic           [NUM_STREAMS-1:0]               in_valid = '0;
-  logic           [NUM_STREAMS-1:0]               in_ready = '0;
-  logic           [NUM_STREAMS-1:0]               in_last = '0;
-  logic           [NUM_STREAMS-1:0][ ENTRY_W-1:0] in_entry = '0;
-  logic           [NUM_STREAMS-1:0]               in_abort = '0;
-  logic                                           out_valid = 1'b0;
-  logic                                           out_ready = 1'b0;
-  logic                                           out_last = 1'b0;
-  egress_status_t                                 out_status = '0;
-  logic                                           cw_done = 1'b0;
-  logic           [     ENTRY_W-1:0]              cw_entry = '0;
-  logic                                           snapshot = 1'b0;
-  logic           [NUM_STREAMS-1:0][WIN_LOG2_W-1:0] win_log2n = '0;
-  logic                                           win_restart = 1'b0;
-  logic           [NUM_STREAMS-1:0][WIN_MEAN_W-1:0] win_mean;
-  logic           [NUM_STREAMS-1:0][WIN_COUNT_W-1:0] win_count;
-  logic           [NUM_STREAMS-1:0]               win_done;
-  logic                                           rd_req = 1'b0;
-  logic                                           rd_stream = 1'b0;
-  logic           [     ENTRY_W-1:0]              rd_entry = '0;
-  logic           [STAT_COUNTER_W-1:0]            rd_counter = '0;
-  logic                                           rd_ack;
-  logic           [      STAT_W-1:0]              rd_data;
+  logic                                                 clk = 1'b0;
+  logic                                                 rst_n = 1'b0;
+  logic           [   NUM_STREAMS-1:0]                  in_valid = '0;
+  logic           [   NUM_STREAMS-1:0]                  in_ready = '0;
+  logic           [   NUM_STREAMS-1:0]                  in_last = '0;
+  logic           [   NUM_STREAMS-1:0][    ENTRY_W-1:0] in_entry = '0;
+  logic           [   NUM_STREAMS-1:0]                  in_abort = '0;
+  logic                                                 out_valid = 1'b0;
+  logic                                                 out_ready = 1'b0;
+  logic                                                 out_last = 1'b0;
+  egress_status_t                                       out_status = '0;
+  logic                                                 cw_done = 1'b0;
+  logic           [       ENTRY_W-1:0]                  cw_entry = '0;
+  logic                                                 snapshot = 1'b0;
+  logic           [   NUM_STREAMS-1:0][ WIN_LOG2_W-1:0] win_log2n = '0;
+  logic                                                 win_restart = 1'b0;
+  logic           [   NUM_STREAMS-1:0][ WIN_MEAN_W-1:0] win_mean;
+  logic           [   NUM_STREAMS-1:0][WIN_COUNT_W-1:0] win_count;
+  logic           [   NUM_STREAMS-1:0]                  win_done;
+  logic                                                 rd_req = 1'b0;
+  logic                                                 rd_stream = 1'b0;
+  logic           [       ENTRY_W-1:0]                  rd_entry = '0;
+  logic           [STAT_COUNTER_W-1:0]                  rd_counter = '0;
+  logic                                                 rd_ack;
+  logic           [        STAT_W-1:0]                  rd_data;
 
   always #1 clk = !clk;
 
@@ -88,15 +88,22 @@ module btn_stat_tb;
     int ov, ordy, ol, cw, cwe, snap, restart, lg0, lg1;
     logic [31:0] status;
 
-    if (!$value$plusargs("stim=%s", stim_path) || !$value$plusargs("reads=%s", reads_path)
-        || !$value$plusargs("log=%s", log_path)) begin
+    if (!$value$plusargs(
+            "stim=%s", stim_path
+        ) || !$value$plusargs(
+            "reads=%s", reads_path
+        ) || !$value$plusargs(
+            "log=%s", log_path
+        )) begin
       $fatal(1, "usage: +stim=FILE +reads=FILE +log=FILE");
     end
     stim_fd  = $fopen(stim_path, "r");
     reads_fd = $fopen(reads_path, "r");
     log_fd   = $fopen(log_path, "w");
     if (stim_fd == 0 || reads_fd == 0 || log_fd == 0) $fatal(1, "cannot open the test files");
-    while (!$feof(reads_fd)) begin
+    while (!$feof(
+        reads_fd
+    )) begin
       int start;
       if ($fscanf(reads_fd, "%d\n", start) == 1) windows.push_back(start);
     end
@@ -105,9 +112,30 @@ module btn_stat_tb;
     rst_n = 1'b1;
 
     forever begin
-      fields = $fscanf(stim_fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %h %d %d %d %d %d %d\n",
-                       v[0], r[0], l[0], e[0], a[0], v[1], r[1], l[1], e[1], a[1], ov, ordy, ol,
-                       status, cw, cwe, snap, restart, lg0, lg1);
+      fields = $fscanf(
+          stim_fd,
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %h %d %d %d %d %d %d\n",
+          v[0],
+          r[0],
+          l[0],
+          e[0],
+          a[0],
+          v[1],
+          r[1],
+          l[1],
+          e[1],
+          a[1],
+          ov,
+          ordy,
+          ol,
+          status,
+          cw,
+          cwe,
+          snap,
+          restart,
+          lg0,
+          lg1
+      );
       if (fields != 20) break;
 
       // Window results

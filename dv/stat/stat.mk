@@ -9,8 +9,10 @@ PYTHON ?= python3
 STAT_OUT = $(abspath $(STAT_BUILD))
 STAT_RTL := rtl/btn_pkg.sv rtl/btn_ram_1r1w.sv rtl/btn_stat_rmw.sv rtl/btn_stat.sv
 STAT_SOURCES := $(addprefix $(STAT_ROOT)/,$(STAT_RTL) dv/stat/btn_stat_tb.sv)
+CSR_RTL := rtl/btn_pkg.sv rtl/btn_csr.sv
+CSR_SOURCES := $(addprefix $(STAT_ROOT)/,$(CSR_RTL) dv/stat/btn_csr_tb.sv)
 STAT_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
-  -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --top-module btn_stat_tb -j $(STAT_JOBS)
+  -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps -j $(STAT_JOBS)
 
 .PHONY: stat-test
 
@@ -19,11 +21,28 @@ STAT_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
 $(STAT_OUT)/%/obj/btn_stat_tb: $(STAT_SOURCES)
 	rm -f $@
 	mkdir -p $(STAT_OUT)/$*
-	cd $(STAT_ROOT) && $(VERILATOR) $(STAT_FLAGS) -GBUILD=$(if $(filter rx2,$*),1,0) \
-	  $(STAT_RTL) dv/stat/btn_stat_tb.sv --Mdir $(STAT_OUT)/$*/obj -o btn_stat_tb \
+	cd $(STAT_ROOT) && $(VERILATOR) $(STAT_FLAGS) --top-module btn_stat_tb \
+	  -GBUILD=$(if $(filter rx2,$*),1,0) $(STAT_RTL) dv/stat/btn_stat_tb.sv \
+	  --Mdir $(STAT_OUT)/$*/obj -o btn_stat_tb \
 	  > $(STAT_OUT)/$*/build.log 2>&1 || (tail -40 $(STAT_OUT)/$*/build.log; exit 1)
 
-stat-test: $(STAT_OUT)/trx/obj/btn_stat_tb $(STAT_OUT)/rx2/obj/btn_stat_tb
-	cd $(STAT_ROOT) && $(PYTHON) dv/stat/stat_test.py --build-dir $(STAT_OUT)/runs \
+# The register block on its own, with stand-ins for the code table and the
+# statistics
+$(STAT_OUT)/%/obj/btn_csr_tb: $(CSR_SOURCES)
+	rm -f $@
+	mkdir -p $(STAT_OUT)/$*
+	cd $(STAT_ROOT) && $(VERILATOR) $(STAT_FLAGS) --top-module btn_csr_tb \
+	  -GBUILD=$(if $(filter rx2,$*),1,0) $(CSR_RTL) dv/stat/btn_csr_tb.sv \
+	  --Mdir $(STAT_OUT)/$*/obj -o btn_csr_tb \
+	  > $(STAT_OUT)/$*/build_csr.log 2>&1 || (tail -40 $(STAT_OUT)/$*/build_csr.log; exit 1)
+
+# Both runners go first, so a failure of one still reports the other
+stat-test: $(foreach b,trx rx2,$(STAT_OUT)/$(b)/obj/btn_stat_tb $(STAT_OUT)/$(b)/obj/btn_csr_tb)
+	cd $(STAT_ROOT) && status=0; \
+	$(PYTHON) dv/stat/stat_test.py --build-dir $(STAT_OUT)/runs \
 	  --seeds $(STAT_SEEDS) --sim trx=$(STAT_OUT)/trx/obj/btn_stat_tb \
-	  --sim rx2=$(STAT_OUT)/rx2/obj/btn_stat_tb
+	  --sim rx2=$(STAT_OUT)/rx2/obj/btn_stat_tb || status=1; \
+	$(PYTHON) dv/stat/csr_test.py --build-dir $(STAT_OUT)/runs \
+	  --seeds $(STAT_SEEDS) --sim trx=$(STAT_OUT)/trx/obj/btn_csr_tb \
+	  --sim rx2=$(STAT_OUT)/rx2/obj/btn_csr_tb || status=1; \
+	exit $$status
