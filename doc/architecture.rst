@@ -152,6 +152,16 @@ cycle, so the ingress can drop its registered TREADY for the access cycle.
 ``o_win_restart`` follows a WIN_CFG write by one cycle, together with the new
 LOG2N values.
 
+``make stat-test`` also runs the register block alone against a register
+model written from the register map (``dv/stat/csr_test.py``), with stand-ins
+for the code table and the statistics that acknowledge after two cycles. Each
+of three seeds per build makes about 570 transfers: reset values, writes of
+valid and out-of-range fields with read-back, reserved bits, unmapped and
+read-only addresses, STAT reads, W1C writes that meet a new WIN cause, and
+about 20 transfers whose setup phase falls in the last reset cycle, of which
+those to local registers must finish without a wait state. It also checks the governor, dispatch
+and window outputs, the snapshot and restart pulses and ``o_abort_next``.
+
 Statistics
 ----------
 
