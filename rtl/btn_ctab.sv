@@ -30,6 +30,8 @@ module btn_ctab
     input logic [NUM_STREAMS-1:0] i_ref_inc_bank,
     input logic                   i_ref_dec,
     input logic                   i_ref_dec_bank,
+    input logic                   i_enc_ref_dec,
+    input logic                   i_enc_ref_dec_bank,
 
     // CODE SETTINGS AND DECODER ROWS
     output code_cfg_t [    NUM_BANKS-1:0][MAX_CODES-1:0] o_code_cfg,
@@ -39,13 +41,15 @@ module btn_ctab
     input  logic      [              1:0]                i_row_rd_group,
     output row_t      [ROWS_PER_BEAT-1:0]                o_row_rd_rows,
 
-    // ENCODER COPY: rows of eight columns, one cycle after the read
+    // ENCODER COPY: rows of eight columns and the staircase, one cycle after the read
     input  logic                                                i_enc_rd_en,
     input  logic                                                i_enc_rd_bank,
     input  logic [  CODE_W-1:0]                                 i_enc_rd_code,
     input  logic [         2:0]                                 i_enc_rd_group,
     output logic [MAX_ROWS-1:0][COLS_PER_WORD-1:0]              o_enc_rd_mask,
-    output logic [MAX_ROWS-1:0][COLS_PER_WORD-1:0][SHIFT_W-1:0] o_enc_rd_shift
+    output logic [MAX_ROWS-1:0][COLS_PER_WORD-1:0][SHIFT_W-1:0] o_enc_rd_shift,
+    output logic [MAX_ROWS-1:0][      SHIFT_W-1:0]              o_enc_rd_diag,
+    output logic [MAX_ROWS-1:0][      SHIFT_W-1:0]              o_enc_rd_sub
 );
 
   localparam int ROW_W = $clog2(MAX_ROWS);
@@ -121,23 +125,25 @@ module btn_ctab
   logic [  NUM_BANKS-1:0]                bank_busy_r;
 
   btn_ctab_commit u_commit (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_commit_req     (commit_req),
-      .i_map_shadow     (i_map_shadow),
-      .o_map_active     (o_map_active),
-      .o_commit_pending (o_commit_pending),
-      .o_commit_landed  (o_commit_landed),
-      .i_in_frame       (i_in_frame),
-      .i_frame_end      (i_frame_end),
-      .i_ref_inc        (i_ref_inc),
-      .i_ref_inc_bank   (i_ref_inc_bank),
-      .i_ref_dec        (i_ref_dec),
-      .i_ref_dec_bank   (i_ref_dec_bank),
-      .o_shadow_names   (shadow_names),
-      .o_bank_active    (bank_active),
-      .o_bank_referenced(bank_referenced),
-      .o_bank_busy_nxt  (bank_busy_nxt)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_commit_req      (commit_req),
+      .i_map_shadow      (i_map_shadow),
+      .o_map_active      (o_map_active),
+      .o_commit_pending  (o_commit_pending),
+      .o_commit_landed   (o_commit_landed),
+      .i_in_frame        (i_in_frame),
+      .i_frame_end       (i_frame_end),
+      .i_ref_inc         (i_ref_inc),
+      .i_ref_inc_bank    (i_ref_inc_bank),
+      .i_ref_dec         (i_ref_dec),
+      .i_ref_dec_bank    (i_ref_dec_bank),
+      .i_enc_ref_dec     (i_enc_ref_dec),
+      .i_enc_ref_dec_bank(i_enc_ref_dec_bank),
+      .o_shadow_names    (shadow_names),
+      .o_bank_active     (bank_active),
+      .o_bank_referenced (bank_referenced),
+      .o_bank_busy_nxt   (bank_busy_nxt)
   );
 
   always_ff @(posedge i_clk) begin
@@ -515,6 +521,8 @@ module btn_ctab
   logic                                                                          shift_write;
   row_shift_t [NUM_BANKS-1:0][ROWS_PER_BEAT-1:0]                                 bank_row_shift;
   logic       [NUM_BANKS-1:0][     MAX_ROWS-1:0][COLS_PER_WORD-1:0][SHIFT_W-1:0] bank_enc_shift;
+  logic       [NUM_BANKS-1:0][     MAX_ROWS-1:0][      SHIFT_W-1:0]              bank_enc_diag;
+  logic       [NUM_BANKS-1:0][     MAX_ROWS-1:0][      SHIFT_W-1:0]              bank_enc_sub;
 
   assign shift_write = apply && (kind_r == REQ_CT_DATA);
 
@@ -532,11 +540,14 @@ module btn_ctab
         .i_enc_rd_code (i_enc_rd_code),
         .i_enc_rd_group(i_enc_rd_group),
         .o_enc_rd_shift(bank_enc_shift[b]),
+        .o_enc_rd_diag (bank_enc_diag[b]),
+        .o_enc_rd_sub  (bank_enc_sub[b]),
         .i_reg_rd_en   (shift_rd && open_r[b]),
         .i_reg_wr_en   (shift_write && open_r[b]),
         .i_reg_code    (shift_rd ? CODE_W'(addr_code) : CODE_W'(code_r)),
         .i_reg_row     (shift_rd ? addr_row : row_r),
         .i_reg_col     (shift_rd ? addr_col : col_r),
+        .i_reg_rows    (rows),
         .i_reg_shift   (shift_wdata),
         .o_reg_shift   (bank_reg_shift[b])
     );
@@ -587,6 +598,8 @@ module btn_ctab
 
   assign o_enc_rd_mask  = enc_mask_out_r;
   assign o_enc_rd_shift = bank_enc_shift[enc_bank_r];
+  assign o_enc_rd_diag  = bank_enc_diag[enc_bank_r];
+  assign o_enc_rd_sub   = bank_enc_sub[enc_bank_r];
 
   // ASSERTIONS
 `ifndef SYNTHESIS

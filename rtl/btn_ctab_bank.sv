@@ -26,6 +26,8 @@ module btn_ctab_bank
     input  logic [  CODE_W-1:0]                                 i_enc_rd_code,
     input  logic [         2:0]                                 i_enc_rd_group,
     output logic [MAX_ROWS-1:0][COLS_PER_WORD-1:0][SHIFT_W-1:0] o_enc_rd_shift,
+    output logic [MAX_ROWS-1:0][      SHIFT_W-1:0]              o_enc_rd_diag,
+    output logic [MAX_ROWS-1:0][      SHIFT_W-1:0]              o_enc_rd_sub,
 
     // REGISTER ACCESS TO ONE SHIFT
     input  logic               i_reg_rd_en,
@@ -33,6 +35,7 @@ module btn_ctab_bank
     input  logic [ CODE_W-1:0] i_reg_code,
     input  logic [  ROW_W-1:0] i_reg_row,
     input  logic [  COL_W-1:0] i_reg_col,
+    input  logic [ ROWS_W-1:0] i_reg_rows,   // row count of the code written
     input  logic [SHIFT_W-1:0] i_reg_shift,
     output logic [SHIFT_W-1:0] o_reg_shift
 );
@@ -133,6 +136,56 @@ module btn_ctab_bank
   );
 
   assign o_enc_rd_shift = enc_rdata;
+
+  // STAIRCASE COPY
+  // The encoder needs the two staircase shifts of every parity column with
+  // each group it reads, so they are kept once more per code. Parity column
+  // j = c + M - 40 holds h(j, j) as diag[j] and h(j + 1, j) as sub[j + 1].
+  typedef struct packed {
+    logic [MAX_ROWS-1:0][SHIFT_W-1:0] diag;
+    logic [MAX_ROWS-1:0][SHIFT_W-1:0] sub;
+  } par_word_t;
+
+  localparam int PAR_W = $bits(par_word_t);
+  localparam int PAR_ADDR_W = (NUM_CODES > 1) ? $clog2(NUM_CODES) : 1;
+
+  par_word_t                  par_rdata;
+  par_word_t                  par_wdata;
+  logic                       par_en;
+  logic      [PAR_ADDR_W-1:0] par_addr;
+  logic      [       COL_W:0] col_plus_rows;
+  logic      [       COL_W:0] row_on_col;
+
+  assign col_plus_rows = (COL_W + 1)'(i_reg_col) + (COL_W + 1)'(i_reg_rows);
+  assign row_on_col = (COL_W + 1)'(i_reg_row) + (COL_W + 1)'(NUM_COLS);
+
+  always_comb begin
+    par_wdata = par_rdata;
+    if (col_plus_rows == row_on_col) begin
+      par_wdata.diag[i_reg_row] = i_reg_shift;
+    end
+    if (col_plus_rows + 1'b1 == row_on_col) begin
+      par_wdata.sub[i_reg_row] = i_reg_shift;
+    end
+  end
+
+  assign par_en   = i_rst_n && (i_enc_rd_en || reg_access);
+  assign par_addr = reg_access ? PAR_ADDR_W'(i_reg_code) : PAR_ADDR_W'(i_enc_rd_code);
+
+  btn_ram_1p #(
+      .WIDTH(PAR_W),
+      .DEPTH(NUM_CODES)
+  ) u_par_ram (
+      .i_clk  (i_clk),
+      .i_en   (par_en),
+      .i_we   (i_reg_wr_en),
+      .i_addr (par_addr),
+      .i_wdata(par_wdata),
+      .o_rdata(par_rdata)
+  );
+
+  assign o_enc_rd_diag = par_rdata.diag;
+  assign o_enc_rd_sub  = par_rdata.sub;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -19,6 +19,8 @@ module btn_ctab_commit
     input logic [NUM_STREAMS-1:0] i_ref_inc_bank,
     input logic                   i_ref_dec,
     input logic                   i_ref_dec_bank,
+    input logic                   i_enc_ref_dec,      // encoder release, TRX only
+    input logic                   i_enc_ref_dec_bank,
 
     // BANK STATE
     output logic [NUM_STREAMS-1:0][NUM_BANKS-1:0] o_shadow_names,
@@ -117,6 +119,7 @@ module btn_ctab_commit
   logic [NUM_BANKS-1:0][    REF_W-1:0] count_nxt;
   logic [NUM_BANKS-1:0][REF_SUM_W-1:0] count_up;
   logic [NUM_BANKS-1:0]                dec_hit;
+  logic [NUM_BANKS-1:0]                enc_dec_hit;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -124,8 +127,9 @@ module btn_ctab_commit
       for (int s = 0; s < NUM_STREAMS; s++) begin
         count_up[b] = count_up[b] + REF_SUM_W'(i_ref_inc[s] && (32'(i_ref_inc_bank[s]) == b));
       end
-      dec_hit[b]   = i_ref_dec && (32'(i_ref_dec_bank) == b);
-      count_nxt[b] = REF_W'(count_up[b] - REF_SUM_W'(dec_hit[b]));
+      dec_hit[b]     = i_ref_dec && (32'(i_ref_dec_bank) == b);
+      enc_dec_hit[b] = i_enc_ref_dec && (32'(i_enc_ref_dec_bank) == b);
+      count_nxt[b]   = REF_W'(count_up[b] - REF_SUM_W'(dec_hit[b]) - REF_SUM_W'(enc_dec_hit[b]));
     end
   end
 
@@ -148,7 +152,8 @@ module btn_ctab_commit
 `ifndef SYNTHESIS
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_ref_bounds
     a_ref_no_underflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_hit[b] |-> (count_r[b] != '0));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(dec_hit[b]) + 32'(enc_dec_hit[b]) <= 32'(count_r[b]));
     a_ref_no_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) count_up[b] <= REF_SUM_W'(REF_MAX));
   end
