@@ -1,5 +1,6 @@
 btn_pkg.sv
 btn_core_pkg.sv
+btn_enc_pkg.sv
 btn_ram_1r1w.sv
 btn_ram_1p.sv
 btn_csr.sv

@@ -1,6 +1,7 @@
 // Codec top level shared by the TRX and RX2 builds.
 module btn_top
   import btn_pkg::*;
+  import btn_enc_pkg::*;
 #(
     parameter int BUILD = BUILD_TRX,
     parameter int Z = 64,
@@ -45,7 +46,7 @@ module btn_top
     output logic [  COLS_PER_WORD*Z-1:0] o_cw_tdata,
     output logic [                Z-1:0] o_cw_tkeep,
     output logic                         o_cw_tlast,
-    output logic [       TUSER_IN_W-1:0] o_cw_tuser,
+    output logic [       TUSER_CW_W-1:0] o_cw_tuser,
 
     // APB4 AND INTERRUPT
     input  logic                  i_psel,
@@ -168,6 +169,21 @@ module btn_top
   logic         [    NUM_CORES-1:0][   UNLOAD_W-1:0] unload_data;
   core_status_t [    NUM_CORES-1:0]                  unload_status;
 
+  // ENCODER AND ITS CODE-TABLE COPY
+  logic                                              enc_rd_en;
+  logic                                              enc_rd_bank;
+  logic         [       CODE_W-1:0]                  enc_rd_code;
+  logic         [              2:0]                  enc_rd_group;
+  enc_mask_t                                         enc_rd_mask;
+  enc_shift_t                                        enc_rd_shift;
+  enc_stair_t                                        enc_rd_diag;
+  enc_stair_t                                        enc_rd_sub;
+  logic                                              enc_ref_dec;
+  logic                                              enc_ref_dec_bank;
+  logic                                              enc_abort_next;
+  logic                                              enc_frame_sent;  // to the statistics
+  logic         [      ENTRY_W-1:0]                  enc_frame_entry;
+
   // ITERATION LIMIT
   // Every core sees the full limit until an iteration governor drives this.
   logic         [  NUM_STREAMS-1:0][     ITER_W-1:0] iter_limit;
@@ -243,18 +259,22 @@ module btn_top
       .i_ref_inc_bank(ref_inc_bank),
       .i_ref_dec(ref_dec),
       .i_ref_dec_bank(ref_dec_bank),
+      .i_enc_ref_dec(enc_ref_dec),
+      .i_enc_ref_dec_bank(enc_ref_dec_bank),
       .o_code_cfg(code_cfg),
       .i_row_rd_en(row_rd_en),
       .i_row_rd_bank(row_rd_bank),
       .i_row_rd_code(row_rd_code),
       .i_row_rd_group(row_rd_group),
       .o_row_rd_rows(row_rd_rows),
-      .i_enc_rd_en(1'b0),
-      .i_enc_rd_bank(1'b0),
-      .i_enc_rd_code('0),
-      .i_enc_rd_group('0),
-      .o_enc_rd_mask(),
-      .o_enc_rd_shift()
+      .i_enc_rd_en(enc_rd_en),
+      .i_enc_rd_bank(enc_rd_bank),
+      .i_enc_rd_code(enc_rd_code),
+      .i_enc_rd_group(enc_rd_group),
+      .o_enc_rd_mask(enc_rd_mask),
+      .o_enc_rd_shift(enc_rd_shift),
+      .o_enc_rd_diag(enc_rd_diag),
+      .o_enc_rd_sub(enc_rd_sub)
   );
 
   // INGRESS PORTS
@@ -296,17 +316,6 @@ module btn_top
     );
 
     assign alloc_stream[port] = 1'(port);
-  end
-
-  // Stream 1 of TRX belongs to the encoder, which is not built yet. Its port
-  // stays between frames, so commits on it land at once and its abort is void.
-  for (genvar stream = NUM_PORTS; stream < NUM_STREAMS; stream++) begin : g_no_ing
-    assign in_frame[stream] = 1'b0;
-    assign frame_end[stream] = 1'b0;
-    assign ref_inc[stream] = 1'b0;
-    assign ref_inc_bank[stream] = 1'b0;
-    assign hdr_err[stream] = 1'b0;
-    assign len_err[stream] = 1'b0;
   end
 
   // LLR BUFFER
@@ -549,14 +558,71 @@ module btn_top
       .o_occupancy_peak(rob_peak)
   );
 
-  // ENCODER PORTS
-  // The encoder is not built yet, so its ports stay idle.
-  assign o_enc_tready = 1'b0;
-  assign o_cw_tvalid  = 1'b0;
-  assign o_cw_tdata   = '0;
-  assign o_cw_tkeep   = '0;
-  assign o_cw_tlast   = 1'b0;
-  assign o_cw_tuser   = '0;
+  // ENCODER
+  // TRX encodes stream 1, so its frame events and releases come from the
+  // encoder. RX2 has no encoder and its encoder ports stay idle.
+  if (BUILD == BUILD_TRX) begin : g_enc
+    // Temporary tie-off until the register block drives o_abort_next.
+    assign enc_abort_next = 1'b0;
+
+    btn_enc #(
+        .Z(Z),
+        .NUM_CODES(NUM_CODES)
+    ) u_enc (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_enc_tvalid(i_enc_tvalid),
+        .o_enc_tready(o_enc_tready),
+        .i_enc_tdata(i_enc_tdata),
+        .i_enc_tkeep(i_enc_tkeep),
+        .i_enc_tlast(i_enc_tlast),
+        .i_enc_tuser(i_enc_tuser),
+        .o_cw_tvalid(o_cw_tvalid),
+        .i_cw_tready(i_cw_tready),
+        .o_cw_tdata(o_cw_tdata),
+        .o_cw_tkeep(o_cw_tkeep),
+        .o_cw_tlast(o_cw_tlast),
+        .o_cw_tuser(o_cw_tuser),
+        .i_map(map_active[NUM_STREAMS-1]),
+        .i_code_cfg(code_cfg),
+        .i_abort(abort[NUM_STREAMS-1]),
+        .i_abort_next(enc_abort_next),
+        .o_in_frame(in_frame[NUM_STREAMS-1]),
+        .o_frame_end(frame_end[NUM_STREAMS-1]),
+        .o_ref_inc(ref_inc[NUM_STREAMS-1]),
+        .o_ref_bank(ref_inc_bank[NUM_STREAMS-1]),
+        .o_hdr_err(hdr_err[NUM_STREAMS-1]),
+        .o_len_err(len_err[NUM_STREAMS-1]),
+        .o_ref_dec(enc_ref_dec),
+        .o_ref_dec_bank(enc_ref_dec_bank),
+        .o_frame_sent(enc_frame_sent),
+        .o_frame_entry(enc_frame_entry),
+        .o_enc_rd_en(enc_rd_en),
+        .o_enc_rd_bank(enc_rd_bank),
+        .o_enc_rd_code(enc_rd_code),
+        .o_enc_rd_group(enc_rd_group),
+        .i_enc_rd_mask(enc_rd_mask),
+        .i_enc_rd_shift(enc_rd_shift),
+        .i_enc_rd_diag(enc_rd_diag),
+        .i_enc_rd_sub(enc_rd_sub)
+    );
+  end else begin : g_no_enc
+    assign enc_abort_next   = 1'b0;
+    assign enc_rd_en        = 1'b0;
+    assign enc_rd_bank      = 1'b0;
+    assign enc_rd_code      = '0;
+    assign enc_rd_group     = '0;
+    assign enc_ref_dec      = 1'b0;
+    assign enc_ref_dec_bank = 1'b0;
+    assign enc_frame_sent   = 1'b0;
+    assign enc_frame_entry  = '0;
+    assign o_enc_tready     = 1'b0;
+    assign o_cw_tvalid      = 1'b0;
+    assign o_cw_tdata       = '0;
+    assign o_cw_tkeep       = '0;
+    assign o_cw_tlast       = 1'b0;
+    assign o_cw_tuser       = '0;
+  end
 
   // ASSERTIONS
   if (UNLOAD_STAGES > 1) begin : g_unload_stages_check
@@ -595,7 +661,8 @@ module btn_top
   ));
 
   a_reset_idle :
-  assert property (@(posedge i_clk) !i_rst_n |-> !(|o_llr_tready) && !o_out_tvalid && !o_pready);
+  assert property (@(posedge i_clk)
+      !i_rst_n |-> !(|o_llr_tready) && !o_out_tvalid && !o_enc_tready && !o_cw_tvalid && !o_pready);
 `endif
 
 endmodule

@@ -1,5 +1,6 @@
 btn_pkg.sv
 btn_core_pkg.sv
+btn_enc_pkg.sv
 btn_ram_1r1w.sv
 btn_ram_1p.sv
 btn_csr.sv
@@ -21,5 +22,10 @@ btn_rob_free.sv
 btn_rob_out.sv
 btn_rob_unload.sv
 btn_rob.sv
+btn_enc_in.sv
+btn_enc_acc.sv
+btn_enc_par.sv
+btn_enc_out.sv
+btn_enc.sv
 btn_top.sv
 btn_trx.sv

@@ -39,7 +39,7 @@ module btn_trx
     output logic [       8*Z-1:0] o_cw_tdata,
     output logic [         Z-1:0] o_cw_tkeep,
     output logic                  o_cw_tlast,
-    output logic [TUSER_IN_W-1:0] o_cw_tuser,
+    output logic [TUSER_CW_W-1:0] o_cw_tuser,
 
     // APB4 AND INTERRUPT
     input  logic                  i_psel,

@@ -4,13 +4,25 @@
 // each build reads only some of them.
 lint_off -rule UNUSEDPARAM -file "*/btn_pkg.sv"
 
-// The encoder is not built yet, so the top does not read its inputs, the
-// encoder read port of the code table or the transmit stream's map and abort.
+// RX2 reads only the code-table types of the encoder package.
+lint_off -rule UNUSEDPARAM -file "*/btn_enc_pkg.sv"
+
+// RX2 has no encoder, so the top does not read the encoder inputs, the
+// encoder copy of the code table or stream 1's map and abort there.
 lint_off -rule UNUSEDSIGNAL -file "*/btn_top.sv" -match "*'i_enc_t*"
 lint_off -rule UNUSEDSIGNAL -file "*/btn_top.sv" -match "*'i_cw_tready'*"
 lint_off -rule UNUSEDSIGNAL -file "*/btn_top.sv" -match "*'map_active'*"
 lint_off -rule UNUSEDSIGNAL -file "*/btn_top.sv" -match "*'abort'*"
-lint_off -rule PINCONNECTEMPTY -file "*/btn_top.sv" -match "*'o_enc_rd_*"
+lint_off -rule UNUSEDSIGNAL -file "*/btn_top.sv" -match "*'enc_rd_*"
+lint_off -rule UNUSEDSIGNAL -file "*/btn_top.sv" -match "*'enc_abort_next'*"
+
+// The statistics unit that reads the encoder's sent frames is not built yet.
+lint_off -rule UNUSEDSIGNAL -file "*/btn_top.sv" -match "*'enc_frame_*"
+
+// The encoder takes MAX_ITER from the MCS entry to no purpose, and its output
+// stage needs no code number once the table has been read.
+lint_off -rule UNUSEDSIGNAL -file "*/btn_enc_in.sv" -match "*'hdr_entry'*"
+lint_off -rule UNUSEDSIGNAL -file "*/btn_enc_out.sv" -match "*'i_par_frame'*"
 
 // RX2 has no encoder ports, so the shell leaves those outputs of the top open.
 lint_off -rule PINCONNECTEMPTY -file "*/btn_rx2.sv" -match "*'o_enc_tready'*"
