@@ -18,8 +18,8 @@ LINT_WAIVERS := $(RTL_DIR)/lint/btn.vlt
 # Slang adds its extra checks and its driver analysis. Unused signals are left
 # to Verilator, whose waivers name each one. Casts to a named width are house
 # style even where the type already matches, so useless-cast is off. Each build
-# reads only part of the shared package, and the encoder's table port and (in
-# RX2) the top's encoder ports are open because the encoder is not built yet.
+# reads only part of the shared package, and RX2 leaves the top's encoder ports
+# open because it has no encoder.
 # Assertions that hold for one build only have a constant antecedent in the
 # other, so seq-no-match is off.
 SLANG_FLAGS := -Wextra -Wunassigned-variable -Wundriven-port -Wno-useless-cast \
@@ -90,11 +90,12 @@ include dv/mutants/mutants.mk
 # BUILD_DIR, and a suite whose rules are missing fails the target.
 export CORE_BUILD := $(abspath $(BUILD_DIR))/coretb
 export TOPTB_BUILD := $(abspath $(BUILD_DIR))/toptb
-SUITE_FILES := dv/core/core.mk dv/top/top.mk
+export ENC_BUILD := $(abspath $(BUILD_DIR))/enctb
+SUITE_FILES := dv/core/core.mk dv/enc/enc.mk dv/top/top.mk
 include $(wildcard $(SUITE_FILES))
 MISSING_SUITES := $(filter-out $(wildcard $(SUITE_FILES)),$(SUITE_FILES))
 TEST_SUITES := model-test $(if $(wildcard dv/core/core.mk),core-test) \
-  $(if $(wildcard dv/top/top.mk),toptb-test)
+  $(if $(wildcard dv/enc/enc.mk),enc-test) $(if $(wildcard dv/top/top.mk),toptb-test)
 
 test: $(TEST_SUITES)
 ifneq ($(MISSING_SUITES),)

@@ -1,0 +1,71 @@
+ENC_DV := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+ENC_ROOT := $(abspath $(ENC_DV)/../..)
+
+ENC_BUILD ?= $(ENC_ROOT)/build/enctb
+ENC_ZS ?= 16 64
+ENC_SETS ?= rates match errors reset full paced
+ENC_SEED ?= 1
+VERILATOR ?= verilator
+PYTHON ?= python3
+
+ENC_RTL := $(addprefix $(ENC_ROOT)/rtl/,btn_pkg.sv btn_enc_pkg.sv btn_ram_1r1w.sv \
+	btn_enc_in.sv btn_enc_acc.sv btn_enc_par.sv btn_enc_out.sv btn_enc.sv)
+ENC_DEPS := $(ENC_RTL) $(ENC_DV)/btn_enc_tb.sv
+ENC_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-initial unique --x-assign unique -j 3 --top-module btn_enc_tb
+ENC_RUN_FLAGS := +seed=$(ENC_SEED) +verilator+rand+reset+2 +verilator+seed+$(ENC_SEED)
+ENC_LOGS := $(foreach z,$(ENC_ZS),$(foreach t,$(ENC_SETS),$(ENC_BUILD)/z$(z)/$(t).log))
+
+# VECTORS
+define ENC_VECTORS
+$(ENC_BUILD)/vec/seed$(ENC_SEED)/z$(1)/stamp: $(ENC_DV)/gen_vectors.py $(wildcard $(ENC_ROOT)/dv/model/btn_model/*.py)
+	$(PYTHON) $(ENC_DV)/gen_vectors.py --z $(1) --seed $(ENC_SEED) --out $(ENC_BUILD)/vec/seed$(ENC_SEED)/z$(1)
+	touch $$@
+endef
+$(foreach z,$(ENC_ZS),$(eval $(call ENC_VECTORS,$(z))))
+
+# BUILDS
+# A failed build leaves no Venc, so its runs still leave logs that count as failed.
+define ENC_MODEL
+$(ENC_BUILD)/z$(1)/build.stamp: $(ENC_DEPS)
+	@mkdir -p $$(@D)
+	@rm -f $$(@D)/Venc
+	@echo "verilator encoder Z=$(1)"
+	@-$(VERILATOR) $(ENC_VFLAGS) -GZ=$(1) -Mdir $$(@D) -o Venc \
+		$(ENC_RTL) $(ENC_DV)/btn_enc_tb.sv > $$(@D)/build.log 2>&1 \
+		|| tail -n 40 $$(@D)/build.log
+	@touch $$@
+endef
+$(foreach z,$(ENC_ZS),$(eval $(call ENC_MODEL,$(z))))
+
+# RUNS
+define ENC_RUN
+$(ENC_BUILD)/z$(1)/$(2).log: $(ENC_BUILD)/z$(1)/build.stamp $(ENC_BUILD)/vec/seed$(ENC_SEED)/z$(1)/stamp
+	@if [ -x $$(@D)/Venc ]; then \
+		$$(@D)/Venc +vectors=$(ENC_BUILD)/vec/seed$(ENC_SEED)/z$(1)/$(2).vec $(ENC_RUN_FLAGS) > $$@ 2>&1; \
+		echo "exit $$$$?" >> $$@; \
+	else \
+		echo "no simulation model, see $$(@D)/build.log" > $$@; \
+	fi
+endef
+$(foreach z,$(ENC_ZS),$(foreach t,$(ENC_SETS),$(eval $(call ENC_RUN,$(z),$(t)))))
+
+.PHONY: enc-vectors enc-build enc-test $(ENC_LOGS)
+
+enc-vectors: $(foreach z,$(ENC_ZS),$(ENC_BUILD)/vec/seed$(ENC_SEED)/z$(z)/stamp)
+
+enc-build: $(foreach z,$(ENC_ZS),$(ENC_BUILD)/z$(z)/build.stamp)
+	@for z in $(ENC_ZS); do test -x $(ENC_BUILD)/z$$z/Venc || { echo "no model for Z=$$z"; exit 1; }; done
+
+enc-test: $(ENC_LOGS)
+	@pass=0; fail=0; \
+	for log in $(ENC_LOGS); do \
+		grep -h '^enc \|^  ' $$log; \
+		if grep -q '^RESULT PASS' $$log && grep -q '^exit 0$$' $$log; then \
+			pass=$$((pass + 1)); \
+		else \
+			fail=$$((fail + 1)); echo "FAILED $$log"; \
+		fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	test $$fail -eq 0
