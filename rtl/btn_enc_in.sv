@@ -94,6 +94,7 @@ module btn_enc_in
   // PORT STATE
   logic [           1:0] state_r;
   logic [           1:0] state_now;
+  logic [           1:0] state_nxt;
   logic [BEAT_NUM_W-1:0] beat_r;
   logic [BEAT_NUM_W-1:0] last_beat_r;
   logic [BYTE_CNT_W-1:0] last_bytes_r;
@@ -139,11 +140,65 @@ module btn_enc_in
   assign beat_err = (i_tkeep != keep_expected) || (i_tlast != at_last_beat);
   assign beat_end = i_tlast || at_last_beat;
 
-  // Bytes not kept and bytes past K - S enter as zeros.
+  // Bytes not kept and bytes past K - S enter as zeros. At Z = 4 the frame
+  // can end in the middle of a byte, so the upper half of that byte is
+  // cleared as well.
+  logic [BEAT_W-1:0] bit_expected;
+
+  if (Z < 8) begin : g_half_byte
+    logic [BEAT_SHIFT-1:0] last_pos_r;  // bit K - S - 1 within its beat
+    logic [BEAT_SHIFT-1:0] last_pos_now;
+
+    always_ff @(posedge i_clk) begin
+      if (good_start) begin
+        last_pos_r <= hdr_last_pos[BEAT_SHIFT-1:0];
+      end
+    end
+
+    assign last_pos_now = good_start ? hdr_last_pos[BEAT_SHIFT-1:0] : last_pos_r;
+
+    always_comb begin
+      for (int bit_index = 0; bit_index < BEAT_W; bit_index++) begin
+        bit_expected[bit_index] = !at_last_beat || (BEAT_SHIFT'(bit_index) <= last_pos_now);
+      end
+    end
+  end else begin : g_whole_bytes
+    assign bit_expected = '1;
+  end
+
   always_comb begin
     for (int bit_index = 0; bit_index < BEAT_W; bit_index++) begin
       beat_data[bit_index] = i_tdata[bit_index] && i_tkeep[bit_index/8]
-                          && keep_expected[bit_index/8];
+                          && keep_expected[bit_index/8] && bit_expected[bit_index];
+    end
+  end
+
+  always_comb begin
+    state_nxt = state_now;
+    if (accept) begin
+      case (state_now)
+        PORT_IDLE: begin
+          if (i_tlast) begin
+            state_nxt = PORT_IDLE;
+          end else if (!hdr_ok) begin
+            state_nxt = PORT_DROP;
+          end else begin
+            state_nxt = at_last_beat ? PORT_OVER : PORT_GOOD;
+          end
+        end
+        PORT_GOOD: begin
+          if (i_tlast) begin
+            state_nxt = PORT_IDLE;
+          end else if (at_last_beat) begin
+            state_nxt = PORT_OVER;
+          end
+        end
+        default: begin
+          if (i_tlast) begin
+            state_nxt = PORT_IDLE;
+          end
+        end
+      endcase
     end
   end
 
@@ -152,36 +207,15 @@ module btn_enc_in
       state_r <= PORT_IDLE;
       beat_r  <= '0;
       err_r   <= 1'b0;
-    end else if (accept) begin
-      case (state_now)
-        PORT_IDLE: begin
-          beat_r <= BEAT_NUM_W'(1);
-          err_r  <= beat_err;
-          if (i_tlast) begin
-            state_r <= PORT_IDLE;
-          end else if (!hdr_ok) begin
-            state_r <= PORT_DROP;
-          end else begin
-            state_r <= at_last_beat ? PORT_OVER : PORT_GOOD;
-          end
-        end
-        PORT_GOOD: begin
-          beat_r <= beat_r + 1'b1;
-          err_r  <= err_r || beat_err;
-          if (i_tlast) begin
-            state_r <= PORT_IDLE;
-          end else if (at_last_beat) begin
-            state_r <= PORT_OVER;
-          end
-        end
-        default: begin
-          if (i_tlast) begin
-            state_r <= PORT_IDLE;
-          end
-        end
-      endcase
-    end else if (closing) begin
-      state_r <= PORT_IDLE;
+    end else begin
+      state_r <= state_nxt;
+      if (hdr_accept) begin
+        beat_r <= BEAT_NUM_W'(1);
+        err_r  <= beat_err;
+      end else if (accept && (state_now == PORT_GOOD)) begin
+        beat_r <= beat_r + 1'b1;
+        err_r  <= err_r || beat_err;
+      end
     end
   end
 
@@ -252,7 +286,7 @@ module btn_enc_in
       wr_ptr_r <= wr_ptr_r + PTR_W'(push);
       rd_ptr_r <= rd_ptr_r + PTR_W'(pop);
       count_r  <= count_nxt;
-      tready_r <= (count_nxt < COUNT_W'(DEPTH)) && !i_abort_next;
+      tready_r <= (count_nxt < COUNT_W'(DEPTH)) && !(i_abort_next && (state_nxt != PORT_IDLE));
       if (closing_good && !mark_tail) begin
         close_r <= 1'b1;
       end else if (close_r && o_grp_valid && i_grp_ready) begin

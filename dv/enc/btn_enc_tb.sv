@@ -286,6 +286,9 @@ module btn_enc_tb
   int ref_expected;
 
   // Throughput figures
+  bit rst_seen;  // reset released at this check
+  bit rst_seen_r;  // and at the previous one
+  bit warned;  // the abort of this cycle had its warning
   int tready_low;
   int out_gaps;
   int first_beat_cycle;
@@ -323,11 +326,15 @@ module btn_enc_tb
 
   // Checks of one cycle, on values that the next edge will act on
   task automatic check_cycle();
+    rst_seen_r = rst_seen;
+    rst_seen   = i_rst_n;
     if (!i_rst_n) begin
       if (o_enc_tready || o_cw_tvalid) report("TREADY or TVALID high in reset");
       return;
     end
 
+    if (!rst_seen_r && !o_enc_tready) report("TREADY low in the first cycle after reset");
+    if (i_abort && warned && o_enc_tready) report("TREADY high in the cycle of a warned abort");
     if (i_enc_tvalid && !o_enc_tready && frames_timed > 0) tready_low++;
     if (o_hdr_err) hdr_seen++;
     if (o_len_err) len_seen++;
@@ -424,6 +431,7 @@ module btn_enc_tb
     hold = i_enc_tvalid && !beat_taken;
     i_abort = 1'b0;
     i_abort_next = 1'b0;
+    warned = 1'b0;
     i_cw_tready = strict ? 1'b1 : (int'($urandom_range(99)) >= stall_pct);
     if (paced) tokens = (tokens + PACE_GAIN > 3 * PACE_COST) ? 3 * PACE_COST : tokens + PACE_GAIN;
 
@@ -474,6 +482,7 @@ module btn_enc_tb
         return;
       end
       i_abort = 1'b1;
+      warned  = (frame.kind == ABORT);
       len_expected++;
       next_frame();
       if (frame_index >= frames.size()) return;
@@ -540,6 +549,7 @@ module btn_enc_tb
     tokens = 3 * PACE_COST;
     reset_left = 0;
     drain = 0;
+    rst_seen = 1'b0;
     clear_epoch();
     next_frame();
     frame_index = 0;
