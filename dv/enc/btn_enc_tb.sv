@@ -160,6 +160,7 @@ module btn_enc_tb
   int                      num_frames;
   int                      gap_pct;
   int                      stall_pct;
+  int                      stall_len;
   bit                      paced;
   bit                      strict;
   frame_t                  frames     [$];
@@ -185,11 +186,12 @@ module btn_enc_tb
         int strict_flag;
         void'($fscanf(
             fd,
-            "%s %d %d %d %d %d",
+            "%s %d %d %d %d %d %d",
             set_name,
             num_frames,
             gap_pct,
             stall_pct,
+            stall_len,
             pace_flag,
             strict_flag
         ));
@@ -406,6 +408,7 @@ module btn_enc_tb
   int frame_index;
   int beat;  // beats of the current frame accepted
   int tokens;
+  int stall_left;  // output stall cycles still to come
   int reset_left;
   bit reset_done;
   bit abort_step;  // 1: warning cycle given, abort next
@@ -432,7 +435,15 @@ module btn_enc_tb
     i_abort = 1'b0;
     i_abort_next = 1'b0;
     warned = 1'b0;
-    i_cw_tready = strict ? 1'b1 : (int'($urandom_range(99)) >= stall_pct);
+    if (stall_left > 0) begin
+      stall_left--;
+      i_cw_tready = 1'b0;
+    end else if (!strict && int'($urandom_range(99)) < stall_pct) begin
+      stall_left  = int'($urandom_range(stall_len - 1));
+      i_cw_tready = 1'b0;
+    end else begin
+      i_cw_tready = 1'b1;
+    end
     if (paced) tokens = (tokens + PACE_GAIN > 3 * PACE_COST) ? 3 * PACE_COST : tokens + PACE_GAIN;
 
     if (reset_left > 0) begin
@@ -548,6 +559,7 @@ module btn_enc_tb
     frame_index = 0;
     tokens = 3 * PACE_COST;
     reset_left = 0;
+    stall_left = 0;
     drain = 0;
     rst_seen = 1'b0;
     clear_epoch();

@@ -3,7 +3,7 @@ ENC_ROOT := $(abspath $(ENC_DV)/../..)
 
 ENC_BUILD ?= $(ENC_ROOT)/build/enctb
 ENC_ZS ?= 16 64
-ENC_SETS ?= rates match errors reset full paced
+ENC_SETS ?= rates match errors reset stall full paced
 ENC_SEED ?= 1
 VERILATOR ?= verilator
 PYTHON ?= python3
@@ -16,6 +16,15 @@ ENC_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 ENC_RUN_FLAGS := +seed=$(ENC_SEED) +verilator+rand+reset+2 +verilator+seed+$(ENC_SEED)
 ENC_LOGS := $(foreach z,$(ENC_ZS),$(foreach t,$(ENC_SETS),$(ENC_BUILD)/z$(z)/$(t).log))
 
+# The duplex run puts the whole TRX build at rate 3/4 with both directions
+# at full load on one bank.
+ENC_DUPLEX_FRAMES ?= 300
+ENC_DUPLEX_DIR := $(ENC_BUILD)/duplex_z16
+ENC_DUPLEX_VEC := $(ENC_BUILD)/vec/seed$(ENC_SEED)/duplex_z16/duplex.vec
+ENC_DUPLEX_LOG := $(ENC_DUPLEX_DIR)/duplex.log
+ENC_DUPLEX_DEPS := $(ENC_ROOT)/rtl/btn_trx.f $(wildcard $(ENC_ROOT)/rtl/*.sv) \
+	$(ENC_DV)/btn_trx_duplex_tb.sv
+
 # VECTORS
 define ENC_VECTORS
 $(ENC_BUILD)/vec/seed$(ENC_SEED)/z$(1)/stamp: $(ENC_DV)/gen_vectors.py $(wildcard $(ENC_ROOT)/dv/model/btn_model/*.py)
@@ -23,6 +32,10 @@ $(ENC_BUILD)/vec/seed$(ENC_SEED)/z$(1)/stamp: $(ENC_DV)/gen_vectors.py $(wildcar
 	touch $$@
 endef
 $(foreach z,$(ENC_ZS),$(eval $(call ENC_VECTORS,$(z))))
+
+$(ENC_DUPLEX_VEC): $(ENC_DV)/gen_vectors.py $(wildcard $(ENC_ROOT)/dv/model/btn_model/*.py)
+	$(PYTHON) $(ENC_DV)/gen_vectors.py --z 16 --seed $(ENC_SEED) --sets --duplex $(ENC_DUPLEX_FRAMES) \
+		--out $(@D)
 
 # BUILDS
 # A failed build leaves no Venc, so its runs still leave logs that count as failed.
@@ -38,6 +51,15 @@ $(ENC_BUILD)/z$(1)/build.stamp: $(ENC_DEPS)
 endef
 $(foreach z,$(ENC_ZS),$(eval $(call ENC_MODEL,$(z))))
 
+$(ENC_DUPLEX_DIR)/build.stamp: $(ENC_DUPLEX_DEPS)
+	@mkdir -p $(@D)
+	@rm -f $(@D)/Vduplex
+	@echo "verilator TRX duplex Z=16"
+	@-cd $(ENC_ROOT) && $(VERILATOR) $(ENC_VFLAGS:btn_enc_tb=btn_trx_duplex_tb) -GZ=16 -Mdir $(@D) \
+		-o Vduplex -F rtl/btn_trx.f $(ENC_DV)/btn_trx_duplex_tb.sv > $(@D)/build.log 2>&1 \
+		|| tail -n 40 $(@D)/build.log
+	@touch $@
+
 # RUNS
 define ENC_RUN
 $(ENC_BUILD)/z$(1)/$(2).log: $(ENC_BUILD)/z$(1)/build.stamp $(ENC_BUILD)/vec/seed$(ENC_SEED)/z$(1)/stamp
@@ -50,17 +72,25 @@ $(ENC_BUILD)/z$(1)/$(2).log: $(ENC_BUILD)/z$(1)/build.stamp $(ENC_BUILD)/vec/see
 endef
 $(foreach z,$(ENC_ZS),$(foreach t,$(ENC_SETS),$(eval $(call ENC_RUN,$(z),$(t)))))
 
-.PHONY: enc-vectors enc-build enc-test $(ENC_LOGS)
+$(ENC_DUPLEX_LOG): $(ENC_DUPLEX_DIR)/build.stamp $(ENC_DUPLEX_VEC)
+	@if [ -x $(@D)/Vduplex ]; then \
+		$(@D)/Vduplex +vectors=$(ENC_DUPLEX_VEC) $(ENC_RUN_FLAGS) > $@ 2>&1; \
+		echo "exit $$?" >> $@; \
+	else \
+		echo "no simulation model, see $(@D)/build.log" > $@; \
+	fi
+
+.PHONY: enc-vectors enc-build enc-test $(ENC_LOGS) $(ENC_DUPLEX_LOG)
 
 enc-vectors: $(foreach z,$(ENC_ZS),$(ENC_BUILD)/vec/seed$(ENC_SEED)/z$(z)/stamp)
 
 enc-build: $(foreach z,$(ENC_ZS),$(ENC_BUILD)/z$(z)/build.stamp)
 	@for z in $(ENC_ZS); do test -x $(ENC_BUILD)/z$$z/Venc || { echo "no model for Z=$$z"; exit 1; }; done
 
-enc-test: $(ENC_LOGS)
+enc-test: $(ENC_LOGS) $(ENC_DUPLEX_LOG)
 	@pass=0; fail=0; \
-	for log in $(ENC_LOGS); do \
-		grep -h '^enc \|^  ' $$log; \
+	for log in $(ENC_LOGS) $(ENC_DUPLEX_LOG); do \
+		grep -h '^enc \|^trx \|^  ' $$log; \
 		if grep -q '^RESULT PASS' $$log && grep -q '^exit 0$$' $$log; then \
 			pass=$$((pass + 1)); \
 		else \

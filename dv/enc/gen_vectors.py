@@ -28,8 +28,9 @@ UNCONFIGURED = (1, 7)
 # Frame kinds
 NORMAL, ABORT, ABORT_NO_WARN, RESET_MID, RESET_BEFORE = range(5)
 
-# Knobs: input gap and output stall probabilities in percent, paced source,
-# strict throughput checks. Frame counts are (Z = 16, Z = 64).
+# Knobs: input gap and output stall probabilities in percent (a stall lasts up
+# to stall_len cycles), paced source, strict throughput checks. Frame counts
+# are (Z = 16, Z = 64).
 SETS = {
     "rates": dict(frames=(240, 60), gap=15, stall=20, pace=0, strict=0,
                   match=False, errors=0.0, resets=0, table="a"),
@@ -39,6 +40,8 @@ SETS = {
                    match=True, errors=0.45, resets=0, table="ab"),
     "reset": dict(frames=(200, 60), gap=5, stall=10, pace=0, strict=0,
                   match=True, errors=0.1, resets=12, table="ab"),
+    "stall": dict(frames=(300, 80), gap=0, stall=3, pace=0, strict=0, stall_len=150,
+                  match=True, errors=0.0, resets=0, table="ab"),
     "full": dict(frames=(400, 100), gap=0, stall=0, pace=0, strict=1,
                  match=True, errors=0.0, resets=0, table="ab"),
     "paced": dict(frames=(2000, 400), gap=0, stall=0, pace=1, strict=1,
@@ -214,7 +217,8 @@ def make_set(name, spec, z, seed, out_dir):
     loaded = {key: codes.load_code(key[0], key[1], z) for key in set(TABLE.values())}
     count = spec["frames"][0 if z <= 16 else 1]
     entries = make_map(spec, z, loaded, rng)
-    lines = [f"set {name} {count} {spec['gap']} {spec['stall']} {spec['pace']} {spec['strict']}"]
+    lines = [f"set {name} {count} {spec['gap']} {spec['stall']} {spec.get('stall_len', 1)} "
+             f"{spec['pace']} {spec['strict']}"]
     lines += table_lines(z, loaded, rng)
     lines += ["map {} {} {} {} {} {}".format(e, *entries[e]) for e in range(MCS_ENTRIES)]
 
@@ -235,17 +239,75 @@ def make_set(name, spec, z, seed, out_dir):
     print(f"{path}: {count} frames")
 
 
+# REGISTERS OF THE DUPLEX RUN
+CTRL = 0x0004
+CT_WSEL = 0x0008
+COMMIT = 0x000C
+CODE_BASE = 0x0200
+MCS_SHADOW = 0x0400
+CT_DATA = 0x8000
+LLR_MAX = 15
+LLR_W = 5
+
+
+def make_duplex(z, seed, out_dir, count):
+    """TRX at rate 3/4, one code in bank 0 for both directions.
+
+    The LLR frames are the noiseless codewords that the encoder frames must
+    give, so both directions carry the same words.
+    """
+    rng = np.random.default_rng(seed)
+    code = codes.load_code("a", "34", z)
+    lines = [f"duplex {count}"]
+    writes = [(CT_WSEL, 0), (CODE_BASE, code.rows | code.offset << 4)]
+    lo = sum(code.order[i] << 4 * i for i in range(min(8, code.rows)))
+    hi = sum(code.order[8 + i] << 4 * i for i in range(code.rows - 8))
+    writes += [(CODE_BASE + 4, lo), (CODE_BASE + 8, hi)]
+    for r in range(code.rows):
+        for c in range(NUM_COLS):
+            if code.shifts[r, c] >= 0:
+                writes.append((CT_DATA + 256 * r + 4 * c, int(code.shifts[r, c])))
+    entry = 1 | 0 << 1 | 0 << 2 | 8 << 6
+    writes += [(MCS_SHADOW, entry), (MCS_SHADOW + 64, entry), (COMMIT, 3), (CTRL, 1)]
+    lines += [f"w {a:x} {d:x}" for a, d in writes]
+
+    info_w = 16 * z
+    for index in range(count):
+        info = rng.integers(0, 2, code.k).astype(np.uint8)
+        tx, word = fixed.encode(code, info, 0, False, check=True)
+        llrs = np.where(word == 1, -LLR_MAX, LLR_MAX) & ((1 << LLR_W) - 1)
+        bits = ((llrs[:, None] >> np.arange(LLR_W)) & 1).astype(np.uint8).ravel()
+        lines.append(f"frame {index}")
+        beat_bits = 8 * z * LLR_W
+        lines += [f"llr {hex_bits(bits[b * beat_bits:(b + 1) * beat_bits])}" for b in range(5)]
+        for b in range((code.k + info_w - 1) // info_w):
+            chunk = np.zeros(info_w, np.uint8)
+            part = info[b * info_w:(b + 1) * info_w]
+            chunk[:part.size] = part
+            keep = np.zeros(2 * z, np.uint8)
+            keep[:(part.size + 7) // 8] = 1
+            lines.append(f"info {hex_bits(keep)} {hex_bits(chunk)}")
+        lines += [f"cw {hex_bits(tx[b * 8 * z:(b + 1) * 8 * z])}" for b in range(5)]
+    lines.append("end")
+    path = out_dir / "duplex.vec"
+    path.write_text("\n".join(lines) + "\n")
+    print(f"{path}: {count} frames each way")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--z", type=int, required=True)
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--sets", nargs="*", default=list(SETS))
+    parser.add_argument("--duplex", type=int, default=0, help="frames of the TRX duplex run")
     args = parser.parse_args()
 
     args.out.mkdir(parents=True, exist_ok=True)
     for number, name in enumerate(args.sets):
         make_set(name, SETS[name], args.z, args.seed * 1000 + args.z * 10 + number, args.out)
+    if args.duplex:
+        make_duplex(args.z, args.seed * 1000 + args.z * 10 + 9, args.out, args.duplex)
 
 
 if __name__ == "__main__":
