@@ -280,6 +280,8 @@ module btn_enc_tb
   int bank_sent[$];  // banks of frames whose last beat left, awaiting their release
   int frames_out;
   int hdr_seen;
+  int end_seen;  // frame boundaries reported for commit landing
+  int end_expected;
   int hdr_expected;
   int len_seen;
   int len_expected;
@@ -306,6 +308,8 @@ module btn_enc_tb
   function automatic void check_epoch(string where);
     if (hdr_seen != hdr_expected)
       report($sformatf("%s: %0d header drops, expected %0d", where, hdr_seen, hdr_expected));
+    if (end_seen != end_expected)
+      report($sformatf("%s: %0d frame ends, expected %0d", where, end_seen, end_expected));
     if (len_seen != len_expected)
       report($sformatf("%s: %0d length errors, expected %0d", where, len_seen, len_expected));
     if (ref_inc_seen != ref_expected)
@@ -319,6 +323,8 @@ module btn_enc_tb
     out_beat = 0;
     hdr_seen = 0;
     hdr_expected = 0;
+    end_seen = 0;
+    end_expected = 0;
     len_seen = 0;
     len_expected = 0;
     ref_inc_seen = 0;
@@ -339,6 +345,9 @@ module btn_enc_tb
     if (i_abort && warned && o_enc_tready) report("TREADY high in the cycle of a warned abort");
     if (i_enc_tvalid && !o_enc_tready && frames_timed > 0) tready_low++;
     if (o_hdr_err) hdr_seen++;
+    if (o_frame_end) end_seen++;
+    if (i_abort || (i_enc_tvalid && o_enc_tready && i_enc_tlast)) end_expected++;
+    if ((i_enc_tvalid || beat > 0) && !o_in_frame) report("frame in progress not reported");
     if (o_len_err) len_seen++;
     if (o_ref_inc) ref_inc_seen++;
 
