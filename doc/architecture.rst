@@ -36,6 +36,8 @@ btn_core    Layered offset min-sum with four interleaved frame slots
 btn_cnu     Z check nodes of up to 32 inputs, two pipeline stages
 btn_rob     Completion arbiter, result storage, in-order delivery per stream,
             bank reference release, egress packing
+btn_enc     TRX only: systematic encoder of stream 1, with its own copy of
+            the code table
 ==========  ==================================================================
 
 Internal buses
@@ -127,4 +129,129 @@ The ingress pulses ``o_ref_inc`` with the bank at each good header
 acceptance. The ROB pulses ``o_ref_dec`` when a frame's result is written. The
 ingress reports ``o_in_frame`` (a frame in progress or a first beat offered)
 and ``o_frame_end`` (a TLAST accepted or an abort), which the code table uses
-to land commits.
+to land commits. In TRX the encoder gives the same events for stream 1 and
+releases its references on a second decrement input of the code table.
+
+Encoder
+-------
+
+The encoder of the TRX build is a chain of four units. Frames overlap in it,
+so the row sums of one frame are formed while earlier frames are in
+back-substitution or leave on the output. Every stage moves on a valid/ready
+handshake, and every ready is derived from flops of the next stage.
+
+==============  ==============================================================
+Unit            Job
+==============  ==============================================================
+btn_enc_in      Header lookup, length checks and abort, a four-beat input
+                queue, split of each 16Z-bit beat into two 8Z-bit groups
+btn_enc_acc     Row sums of one group of eight columns a cycle, and the
+                transmitted information words
+btn_enc_par     Back-substitution over the staircase in six stages
+btn_enc_out     Parity insertion in transmitted order, four-beat output queue,
+                bank release
+==============  ==============================================================
+
+A frame gives ceil((K - S) / 8Z) groups. Groups wholly inside the shortened
+part are never formed, so the group count never exceeds the frame's coded
+beats and the output is the only bound on the rate. Bits of bytes not kept,
+bits after an early TLAST or an abort, and bits past K - S enter as zeros.
+
+Row sums
+~~~~~~~~
+
+The table is read in the cycle a group enters the accumulator stage, so the
+group and its table word meet one cycle later. Each of the eight columns of
+the group is rotated by its shift and XORed into the accumulator of every row
+in which it has a block. Columns at or above 40 - M are skipped, because the
+encoder copy returns the parity blocks too. The sums of a frame leave with its
+last group, and the accumulators restart with the first group of the next
+frame.
+
+With puncturing, the transmitted information starts 2Z bits into group 0, so
+transmitted word w is built from groups w and w + 1 when group w + 1 passes.
+The last word of a frame is written in the cycle after its last group, which
+is always free because the first group of a frame writes nothing. The words
+wait in a 32-word RAM (``btn_ram_1r1w``) for the output.
+
+Back-substitution
+~~~~~~~~~~~~~~~~~
+
+With rot(x, h)[i] = x[(i + h) mod Z], the sums s_j and the staircase shifts
+give the parity columns as
+
+- t_j = rot(s_j, -h(j, j)) and d_j = h(j, j - 1) - h(j, j), all in one stage,
+- p_0 = t_0 and p_j = t_j xor rot(p_(j-1), d_j), two columns a stage in five
+  stages.
+
+Rows at or above M are cleared in the first stage and left out of the chain.
+A stage takes a frame only when it is empty. Frames reach the accumulator at
+least two cycles apart, so this costs no throughput and keeps the stage
+controls local.
+
+Output
+~~~~~~
+
+Beat b of a frame carries sequence bits 8Zb to 8Zb + 8Z - 1. While the beat
+still holds information bits, the next transmitted word is read from the RAM.
+The parity part is the 10Z parity bits shifted to start at sequence position
+K - S - P, which is a right shift by 8Z minus the information bits left, in
+units of eight bits (four at Z = 4). The issue stage shifts the parity and
+reads the RAM, and the next cycle ORs the two into the output queue. Beats
+are issued only while the queue and the stage in front of it hold fewer than
+four beats, so TVALID and the data come from flops and a full queue never
+loses a beat. The bank reference is released in the cycle after the last
+beat is accepted.
+
+Code table copy
+~~~~~~~~~~~~~~~
+
+Each bank keeps three copies of its shifts, all written by the same register
+access: the decoder copy by groups of four rows, the encoder copy by groups of
+eight columns (all ten rows), and a staircase copy with h(j, j) and
+h(j, j - 1) of every row of each code. An encoder read of bank b, code n and
+group g returns the masks and shifts of the group and the code's staircase in
+the next cycle. The decoder and the encoder never share a read port.
+
+Input timing
+~~~~~~~~~~~~
+
+TREADY is a flop set while the input queue will have a free entry in the next
+cycle. It is cleared in the cycle of an ING_ABORT write of stream 1 when a
+frame is in progress, using the register block's warning in the setup phase.
+A length error found at a beat is reported a cycle later, so an abort and the
+end of a new frame in one cycle count as two length errors.
+
+Encoder results
+~~~~~~~~~~~~~~~
+
+Measured with ``make enc-test`` (random initial state, assertions on,
+seed 1).
+
+============================================  =============  ============
+Run                                           Z = 16         Z = 64
+============================================  =============  ============
+Rate 9/10, source at 3 beats in 5 cycles      2,000 frames,  400 frames,
+                                              5.00 cycles    5.00 cycles
+                                              a frame, no    a frame, no
+                                              TREADY-low     TREADY-low
+                                              cycle          cycle
+All codes and rate matching, saturated        no idle        no idle
+source, output always ready                   output cycle   output cycle
+============================================  =============  ============
+
+The same target runs the whole TRX build at Z = 16 with one rate-3/4 code in
+bank 0 for both directions (``btn_trx_duplex_tb``). LLR frames arrive back to
+back and encoder frames at two beats in five cycles, 300 frames each way,
+with both sinks always ready.
+
+======================================================  ===================
+Measure                                                 Result
+======================================================  ===================
+LLR TREADY low with TVALID high                         0 cycles
+Encoder TREADY low with TVALID high                     0 cycles
+Encoder output idle between first and last coded beat   0 cycles
+Egress and encoder, first to last TLAST                 5.01 and 5.00
+                                                        cycles a frame
+======================================================  ===================
+
