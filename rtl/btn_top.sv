@@ -295,9 +295,8 @@ module btn_top
     assign stat_in_entry[1] = i_enc_tuser[ENTRY_W-1:0];
   end
 
-  // Temporary tie-off until the encoder drives its frame-sent event
-  assign cw_done  = 1'b0;
-  assign cw_entry = '0;
+  assign cw_done  = enc_frame_sent;
+  assign cw_entry = enc_frame_entry;
 
   btn_stat #(
       .BUILD(BUILD)
@@ -656,8 +655,7 @@ module btn_top
   // TRX encodes stream 1, so its frame events and releases come from the
   // encoder. RX2 has no encoder and its encoder ports stay idle.
   if (BUILD == BUILD_TRX) begin : g_enc
-    // Temporary tie-off until the register block drives o_abort_next.
-    assign enc_abort_next = 1'b0;
+    assign enc_abort_next = abort_next[NUM_STREAMS-1];
 
     btn_enc #(
         .Z(Z),

@@ -15,10 +15,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/btn_top.sv" -match "*'map_active'*"
 lint_off -rule PINCONNECTEMPTY -file "*/btn_top.sv" -match "*'o_enc_rd_*"
 lint_off -rule UNUSEDSIGNAL -file "*/btn_top.sv" -match "*'abort'*"
 lint_off -rule UNUSEDSIGNAL -file "*/btn_top.sv" -match "*'enc_rd_*"
-lint_off -rule UNUSEDSIGNAL -file "*/btn_top.sv" -match "*'enc_abort_next'*"
-
-// The statistics unit that reads the encoder's sent frames is not built yet.
-lint_off -rule UNUSEDSIGNAL -file "*/btn_top.sv" -match "*'enc_frame_*"
 
 // The encoder takes MAX_ITER from the MCS entry to no purpose, and its output
 // stage needs no code number once the table has been read.
