@@ -7,6 +7,8 @@ module btn_disp
     parameter int NUM_CORES = 8,
     parameter int SLOTS = 4,
     parameter int LBUF_SLOTS = 16,
+    parameter int ROB_DEPTH = 72,
+    localparam int ROB_OCC_W = $clog2(ROB_DEPTH + 1),
     localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1,
     localparam int LBUF_SLOT_W = $clog2(LBUF_SLOTS)
 ) (
@@ -34,10 +36,15 @@ module btn_disp
     input  code_cfg_t [    NUM_BANKS-1:0][MAX_CODES-1:0] i_code_cfg,
 
     // ROB ALLOCATION
-    input  logic                   i_rob_alloc_ready,
-    input  logic       [TAG_W-1:0] i_rob_alloc_tag,
-    output logic                   o_rob_alloc,
-    output rob_alloc_t             o_rob_alloc_info,
+    input  logic                                        i_rob_alloc_ready,
+    input  logic       [      TAG_W-1:0]                i_rob_alloc_tag,
+    output logic                                        o_rob_alloc,
+    output rob_alloc_t                                  o_rob_alloc_info,
+    input  logic       [NUM_STREAMS-1:0][ROB_OCC_W-1:0] i_rob_held,
+
+    // POLICY
+    input  disp_cfg_t                   i_cfg,
+    output logic      [NUM_STREAMS-1:0] o_core_wait,
 
     // CORES
     input  logic        [            NUM_CORES-1:0]            i_core_park,
@@ -55,96 +62,94 @@ module btn_disp
   localparam int Z_SHIFT = $clog2(Z);
   localparam int LOAD_W = COLS_PER_BEAT * Z * LLR_W;
   localparam logic [1:0] LAST_BEAT = 2'(LOAD_BEATS - 1);
+  localparam int CORE_SLOTS = NUM_CORES * SLOTS;
+  localparam int CORE_CNT_W = $clog2(CORE_SLOTS + 1);
+  localparam int ROB_FREE_W = ROB_OCC_W + 1;
+  localparam logic [1:0] LOAD_GAP = 2'(LOAD_BEATS - 1);
 
-  // STREAM CHOICE
-  logic [NUM_STREAMS-1:0] head_ready;
-  logic                   pick_stream;
-  logic                   last_stream_r;
+  // STREAM STAGES
+  // Each stream keeps its oldest buffered frame in a stage of its own, so the
+  // choice between streams never waits on the arrival FIFO read.
+  logic        [NUM_STREAMS-1:0]                  head_ready;
+  logic        [NUM_STREAMS-1:0]                  stage_valid_r;
+  logic        [NUM_STREAMS-1:0]                  stage_take;
+  logic        [NUM_STREAMS-1:0][LBUF_SLOT_W-1:0] stage_lbuf_slot_r;
+  logic        [NUM_STREAMS-1:0]                  stage_bank_r;
+  logic        [NUM_STREAMS-1:0][     CODE_W-1:0] stage_code_r;
+  core_frame_t [NUM_STREAMS-1:0]                  stage_frame_r;
+  rob_alloc_t  [NUM_STREAMS-1:0]                  stage_alloc_r;
+  frame_desc_t [NUM_STREAMS-1:0]                  take_desc;
+  code_cfg_t   [NUM_STREAMS-1:0]                  take_cfg;
+  core_frame_t [NUM_STREAMS-1:0]                  take_frame;
+  rob_alloc_t  [NUM_STREAMS-1:0]                  take_alloc;
+  logic                                           decide;
+  logic                                           pick_stream;
 
   always_comb begin
     head_ready = i_head_valid;
     if (BUILD != BUILD_RX2) begin
       head_ready[1] = 1'b0;
     end
-    if (head_ready[0] && head_ready[1]) begin
-      pick_stream = ~last_stream_r;
-    end else begin
-      pick_stream = head_ready[1];
-    end
+    stage_take = head_ready & ~stage_valid_r;
   end
 
-  // STAGED FRAME
-  logic                          stage_valid_r;
-  logic                          stage_take;
-  logic        [LBUF_SLOT_W-1:0] stage_lbuf_slot_r;
-  logic                          stage_bank_r;
-  logic        [     CODE_W-1:0] stage_code_r;
-  core_frame_t                   stage_frame_r;
-  rob_alloc_t                    stage_alloc_r;
-  frame_desc_t                   take_desc;
-  code_cfg_t                     take_cfg;
-  core_frame_t                   take_frame;
-  rob_alloc_t                    take_alloc;
-  logic                          decide;
-
-  assign stage_take = ~stage_valid_r & (|head_ready);
-
   always_comb begin
-    take_desc             = i_head_desc[pick_stream];
-    take_cfg              = i_code_cfg[take_desc.bank][take_desc.code];
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      take_desc[s]             = i_head_desc[s];
+      take_cfg[s]              = i_code_cfg[take_desc[s].bank][take_desc[s].code];
 
-    take_frame            = '0;
-    take_frame.rows       = take_cfg.rows;
-    take_frame.offset     = take_cfg.offset;
-    take_frame.order      = take_cfg.order;
-    take_frame.max_iter   = take_desc.max_iter;
-    take_frame.early_term = take_desc.early_term;
-    take_frame.punct      = take_desc.punct;
-    take_frame.shorten    = take_desc.shorten;
-    take_frame.stream     = take_desc.stream;
+      take_frame[s]            = '0;
+      take_frame[s].rows       = take_cfg[s].rows;
+      take_frame[s].offset     = take_cfg[s].offset;
+      take_frame[s].order      = take_cfg[s].order;
+      take_frame[s].max_iter   = take_desc[s].max_iter;
+      take_frame[s].early_term = take_desc[s].early_term;
+      take_frame[s].punct      = take_desc[s].punct;
+      take_frame[s].shorten    = take_desc[s].shorten;
+      take_frame[s].stream     = take_desc[s].stream;
 
-    take_alloc            = '0;
-    take_alloc.stream     = take_desc.stream;
-    take_alloc.entry      = take_desc.entry;
-    take_alloc.bank       = take_desc.bank;
-    take_alloc.len_err    = take_desc.len_err;
-    take_alloc.out_bits   = (FLIP_W'(NUM_COLS) - FLIP_W'(take_cfg.rows)) << Z_SHIFT;
-    take_alloc.out_bits   = take_alloc.out_bits - FLIP_W'(take_desc.shorten);
+      take_alloc[s]            = '0;
+      take_alloc[s].stream     = take_desc[s].stream;
+      take_alloc[s].entry      = take_desc[s].entry;
+      take_alloc[s].bank       = take_desc[s].bank;
+      take_alloc[s].len_err    = take_desc[s].len_err;
+      take_alloc[s].out_bits   = (FLIP_W'(NUM_COLS) - FLIP_W'(take_cfg[s].rows)) << Z_SHIFT;
+      take_alloc[s].out_bits   = take_alloc[s].out_bits - FLIP_W'(take_desc[s].shorten);
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage_valid_r <= 1'b0;
-      last_stream_r <= 1'b1;
+      stage_valid_r <= '0;
     end else begin
-      if (stage_take) begin
-        stage_valid_r <= 1'b1;
-        last_stream_r <= pick_stream;
-      end else if (decide) begin
-        stage_valid_r <= 1'b0;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (stage_take[s]) begin
+          stage_valid_r[s] <= 1'b1;
+        end else if (decide && (pick_stream == 1'(s))) begin
+          stage_valid_r[s] <= 1'b0;
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_take) begin
-      stage_lbuf_slot_r <= i_head_slot[pick_stream];
-      stage_bank_r      <= take_desc.bank;
-      stage_code_r      <= take_desc.code;
-      stage_frame_r     <= take_frame;
-      stage_alloc_r     <= take_alloc;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (stage_take[s]) begin
+        stage_lbuf_slot_r[s] <= i_head_slot[s];
+        stage_bank_r[s]      <= take_desc[s].bank;
+        stage_code_r[s]      <= take_desc[s].code;
+        stage_frame_r[s]     <= take_frame[s];
+        stage_alloc_r[s]     <= take_alloc[s];
+      end
     end
   end
 
-  always_comb begin
-    o_head_pop = '0;
-    o_head_pop[pick_stream] = stage_take;
-  end
+  assign o_head_pop = stage_take;
 
   // CORE AND SLOT CANDIDATE
   // The choice is registered, so a slot picked here is one cycle old when it
-  // is used. Loads start at least three cycles apart, by which time the hold
-  // of the previous choice is already visible to the search.
+  // is used. Decisions are at least three cycles apart, by which time the
+  // hold of the previous choice is already visible to the search.
   logic [NUM_CORES-1:0][ SLOTS-1:0] held_r;
   logic [NUM_CORES-1:0][ SLOTS-1:0] slot_open;
   logic [NUM_CORES-1:0]             core_open;
@@ -196,20 +201,10 @@ module btn_disp
     end
   end
 
-  // LOAD DECISION
-  logic       rd_valid_r;
-  logic [1:0] rd_beat_r;
-  logic       read_open;
-
-  assign read_open = ~rd_valid_r | (rd_beat_r == LAST_BEAT);
-  assign decide = stage_valid_r & cand_valid_r & ~i_core_park[cand_core_r] &
-                  i_rob_alloc_ready & read_open;
-
-  assign o_rob_alloc = decide;
-  assign o_rob_alloc_info = stage_alloc_r;
-
   // Held slots stay out of the search until the core lowers o_slot_free,
   // which also covers any pipeline registers on the load bus.
+  logic [NUM_CORES-1:0][SLOTS-1:0] slot_stream_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_r   <= '0;
@@ -230,7 +225,196 @@ module btn_disp
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (decide) begin
+      slot_stream_r[cand_core_r][cand_slot_r] <= pick_stream;
+    end
+  end
+
+  // CORE SLOT COUNTS
+  // A slot counts for its stream from the decision until o_slot_free rises
+  // again after the unload.
+  logic [NUM_STREAMS-1:0][CORE_CNT_W-1:0] core_used;
+  logic [ CORE_CNT_W-1:0]                 core_free;
+  logic [ CORE_CNT_W-1:0]                 core_unparked;
+  logic [NUM_STREAMS-1:0][CORE_CNT_W-1:0] core_used_r;
+  logic [ CORE_CNT_W-1:0]                 core_free_r;
+  logic [ CORE_CNT_W-1:0]                 core_half_r;
+
+  always_comb begin
+    core_used     = '0;
+    core_free     = '0;
+    core_unparked = '0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!i_core_park[c]) begin
+        core_unparked = core_unparked + CORE_CNT_W'(SLOTS);
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_open[c][s] && !i_core_park[c]) begin
+          core_free = core_free + 1'b1;
+        end
+        if (held_r[c][s] || !i_slot_free[c][s]) begin
+          core_used[slot_stream_r[c][s]] = core_used[slot_stream_r[c][s]] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      core_used_r <= '0;
+      core_free_r <= '0;
+      core_half_r <= '0;
+    end else begin
+      core_used_r <= core_used;
+      core_free_r <= core_free;
+      core_half_r <= core_unparked >> 1;
+    end
+  end
+
+  // RESERVES
+  // A stream may take a unit while the free units exceed the other stream's
+  // unmet reserve. The results are registered and one cycle old at the
+  // decision, which the three-cycle spacing of decisions allows.
+  logic [NUM_STREAMS-1:0]                 waiting;
+  logic [NUM_STREAMS-1:0][CORE_CNT_W-1:0] core_rsv;
+  logic [NUM_STREAMS-1:0][CORE_CNT_W-1:0] core_unmet;
+  logic [NUM_STREAMS-1:0][ ROB_OCC_W-1:0] rob_unmet;
+  logic [ ROB_FREE_W-1:0]                 rob_held_sum;
+  logic [ ROB_FREE_W-1:0]                 rob_free;
+  logic [NUM_STREAMS-1:0]                 allow_core_r;
+  logic [NUM_STREAMS-1:0]                 allow_rob_r;
+
+  assign waiting = stage_valid_r | head_ready;
+
+  always_comb begin
+    rob_held_sum = ROB_FREE_W'(i_rob_held[0]) + ROB_FREE_W'(i_rob_held[1]);
+    rob_free = (32'(rob_held_sum) >= ROB_DEPTH) ? '0 : ROB_FREE_W'(ROB_DEPTH) - rob_held_sum;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      core_rsv[s] = CORE_CNT_W'(i_cfg.rsv_core[s]);
+      if (core_rsv[s] > core_half_r) begin
+        core_rsv[s] = core_half_r;
+      end
+      core_unmet[s] = '0;
+      if (waiting[s] && (core_rsv[s] > core_used_r[s])) begin
+        core_unmet[s] = core_rsv[s] - core_used_r[s];
+      end
+      rob_unmet[s] = '0;
+      if (waiting[s] && (ROB_OCC_W'(i_cfg.rsv_rob[s]) > i_rob_held[s])) begin
+        rob_unmet[s] = ROB_OCC_W'(i_cfg.rsv_rob[s]) - i_rob_held[s];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      allow_core_r <= '0;
+      allow_rob_r  <= '0;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (BUILD == BUILD_RX2) begin
+          allow_core_r[s] <= core_free_r > core_unmet[1-s];
+          allow_rob_r[s]  <= i_rob_alloc_ready && (rob_free > ROB_FREE_W'(rob_unmet[1-s]));
+        end else begin
+          allow_core_r[s] <= 1'b1;
+          allow_rob_r[s]  <= i_rob_alloc_ready;
+        end
+      end
+    end
+  end
+
+  // A stream waits only for a core slot when its frame is staged, no
+  // unparked slot is open and the ROB would take it.
+  logic [NUM_STREAMS-1:0] core_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      core_wait_r <= '0;
+    end else begin
+      core_wait_r <= stage_valid_r & allow_rob_r & {NUM_STREAMS{~cand_valid_r}};
+    end
+  end
+
+  assign o_core_wait = core_wait_r;
+
+  // WEIGHTED ROUND ROBIN
+  logic [NUM_STREAMS-1:0] eligible;
+  logic                   slot_ok;
+  logic                   turn_r;
+  logic [   WEIGHT_W-1:0] taken_r;
+  logic [   WEIGHT_W-1:0] taken_nxt;
+  logic [            1:0] gap_r;
+
+  assign eligible = stage_valid_r & allow_core_r & allow_rob_r;
+  assign slot_ok = cand_valid_r & ~i_core_park[cand_core_r];
+  assign pick_stream = eligible[turn_r] ? turn_r : ~turn_r;
+  assign decide = (gap_r == '0) & slot_ok & (|eligible);
+
+  // A stream passed over loses its turn, and the dispatch counts as the
+  // first of the other stream's turn.
+  always_comb begin
+    taken_nxt = (pick_stream == turn_r) ? taken_r + 1'b1 : WEIGHT_W'(1);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_r  <= 1'b0;
+      taken_r <= '0;
+      gap_r   <= '0;
+    end else begin
+      if (decide) begin
+        gap_r <= LOAD_GAP;
+        if (taken_nxt >= i_cfg.weight[pick_stream]) begin
+          turn_r  <= ~pick_stream;
+          taken_r <= '0;
+        end else begin
+          turn_r  <= pick_stream;
+          taken_r <= taken_nxt;
+        end
+      end else if (gap_r != '0) begin
+        gap_r <= gap_r - 1'b1;
+      end
+    end
+  end
+
+  // ISSUE
+  // The decision is registered before it allocates the ROB entry and starts
+  // the reads, so park bits and ROB state never reach the ROB in one cycle.
+  logic                          issue_valid_r;
+  logic        [LBUF_SLOT_W-1:0] issue_lbuf_slot_r;
+  logic                          issue_bank_r;
+  logic        [     CODE_W-1:0] issue_code_r;
+  logic        [     CORE_W-1:0] issue_core_r;
+  logic        [     SLOT_W-1:0] issue_slot_r;
+  core_frame_t                   issue_frame_r;
+  rob_alloc_t                    issue_alloc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_valid_r <= 1'b0;
+    end else begin
+      issue_valid_r <= decide;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (decide) begin
+      issue_lbuf_slot_r <= stage_lbuf_slot_r[pick_stream];
+      issue_bank_r      <= stage_bank_r[pick_stream];
+      issue_code_r      <= stage_code_r[pick_stream];
+      issue_core_r      <= cand_core_r;
+      issue_slot_r      <= cand_slot_r;
+      issue_frame_r     <= stage_frame_r[pick_stream];
+      issue_alloc_r     <= stage_alloc_r[pick_stream];
+    end
+  end
+
+  assign o_rob_alloc = issue_valid_r;
+  assign o_rob_alloc_info = issue_alloc_r;
+
   // READ ISSUE
+  logic                          rd_valid_r;
+  logic        [            1:0] rd_beat_r;
   logic        [LBUF_SLOT_W-1:0] rd_lbuf_slot_r;
   logic                          rd_bank_r;
   logic        [     CODE_W-1:0] rd_code_r;
@@ -243,7 +427,7 @@ module btn_disp
       rd_valid_r <= 1'b0;
       rd_beat_r  <= '0;
     end else begin
-      if (decide) begin
+      if (issue_valid_r) begin
         rd_valid_r <= 1'b1;
         rd_beat_r  <= '0;
       end else if (rd_valid_r) begin
@@ -254,13 +438,13 @@ module btn_disp
   end
 
   always_ff @(posedge i_clk) begin
-    if (decide) begin
-      rd_lbuf_slot_r <= stage_lbuf_slot_r;
-      rd_bank_r      <= stage_bank_r;
-      rd_code_r      <= stage_code_r;
-      rd_core_r      <= cand_core_r;
-      rd_slot_r      <= cand_slot_r;
-      rd_frame_r     <= stage_frame_r;
+    if (issue_valid_r) begin
+      rd_lbuf_slot_r <= issue_lbuf_slot_r;
+      rd_bank_r      <= issue_bank_r;
+      rd_code_r      <= issue_code_r;
+      rd_core_r      <= issue_core_r;
+      rd_slot_r      <= issue_slot_r;
+      rd_frame_r     <= issue_frame_r;
       rd_frame_r.tag <= i_rob_alloc_tag;
     end
   end
@@ -381,15 +565,18 @@ module btn_disp
 
   a_pop_needs_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_head_pop & ~i_head_valid) == '0);
-  a_pop_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_head_pop));
   a_trx_stream0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (BUILD != BUILD_RX2) |-> !o_head_pop[1]);
-  a_head_stream :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stage_take |-> (i_head_desc[pick_stream].stream == pick_stream));
-  a_code_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_take |-> take_cfg.valid);
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream_checks
+    a_head_stream :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_take[s] |-> (i_head_desc[s].stream == 1'(s)));
+    a_code_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_take[s] |-> take_cfg[s].valid);
+    a_stage_stream :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid_r[s] |-> (stage_frame_r[s].stream == 1'(s)));
+  end
   a_alloc_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rob_alloc |-> i_rob_alloc_ready);
   a_decide_slot_free :
@@ -399,6 +586,14 @@ module btn_disp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decide |-> !i_core_park[cand_core_r]);
   a_decide_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decide |=> !decide ##1 !decide);
+  a_decide_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decide |-> eligible[pick_stream]);
+  a_issue_read_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue_valid_r |-> !rd_valid_r || (rd_beat_r == LAST_BEAT));
+  a_core_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(core_used[0]) + 32'(core_used[1]) <= CORE_SLOTS);
   a_read_sequence :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     prev_read_r && (prev_pair_r != LAST_BEAT) |->

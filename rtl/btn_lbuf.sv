@@ -17,6 +17,10 @@ module btn_lbuf
     input  logic [NUM_PORTS-1:0]             i_alloc_take,
     input  logic [NUM_PORTS-1:0]             i_alloc_stream,
 
+    // SLOT RESERVES
+    input logic [NUM_STREAMS-1:0][OCC_W-1:0] i_rsv,
+    input logic [NUM_STREAMS-1:0]            i_first_wait,
+
     // WORD WRITE PER INGRESS PORT
     input  logic        [NUM_PORTS-1:0]                            i_wr_valid,
     output logic        [NUM_PORTS-1:0]                            o_wr_ready,
@@ -75,8 +79,10 @@ module btn_lbuf
   // Ports 0 and 1 get the lowest and highest free slot. A lone free slot is
   // offered to one port at a time, alternating every cycle, so the two ports
   // never take the same slot.
+  logic [NUM_PORTS-1:0] allow_r;
+
   if (NUM_PORTS == 1) begin : g_one_port
-    assign o_alloc_valid[0] = any_free;
+    assign o_alloc_valid[0] = any_free && allow_r[0];
     assign o_alloc_slot[0]  = lowest_free;
   end else begin : g_two_ports
     logic [SLOT_W-1:0] highest_free;
@@ -92,8 +98,8 @@ module btn_lbuf
     end
 
     assign several_free     = lowest_free != highest_free;
-    assign o_alloc_valid[0] = several_free || (any_free && !single_turn_r);
-    assign o_alloc_valid[1] = several_free || (any_free && single_turn_r);
+    assign o_alloc_valid[0] = (several_free || (any_free && !single_turn_r)) && allow_r[0];
+    assign o_alloc_valid[1] = (several_free || (any_free && single_turn_r)) && allow_r[1];
     assign o_alloc_slot[0]  = lowest_free;
     assign o_alloc_slot[1]  = highest_free;
   end
@@ -165,7 +171,34 @@ module btn_lbuf
     end
   end
 
-  assign o_occupancy      = occupancy_r;
+  assign o_occupancy = occupancy_r;
+
+  // RESERVES
+  // A port may take a slot while the free slots exceed the other stream's
+  // unmet reserve. The test uses the occupancy after this cycle's takes and
+  // releases, so the registered result is exact for the next cycle.
+  logic [NUM_STREAMS-1:0][OCC_W-1:0] unmet_nxt;
+  logic [      OCC_W-1:0]            free_nxt;
+
+  always_comb begin
+    free_nxt = OCC_W'(SLOTS) - total_nxt;
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      unmet_nxt[stream] = '0;
+      if (i_first_wait[stream] && (i_rsv[stream] > occupancy_nxt[stream])) begin
+        unmet_nxt[stream] = i_rsv[stream] - occupancy_nxt[stream];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      allow_r <= '1;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        allow_r[port] <= (NUM_PORTS == 1) || (free_nxt > unmet_nxt[1-port]);
+      end
+    end
+  end
   assign o_occupancy_peak = peak_r;
 
   // WRITE ARBITER

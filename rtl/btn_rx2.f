@@ -12,6 +12,7 @@ btn_ing.sv
 btn_lbuf_fifo.sv
 btn_lbuf.sv
 btn_disp.sv
+btn_gov.sv
 btn_cnu.sv
 btn_core_map.sv
 btn_core_app.sv

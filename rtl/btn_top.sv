@@ -169,10 +169,55 @@ module btn_top
   core_status_t [    NUM_CORES-1:0]                  unload_status;
 
   // ITERATION LIMIT
-  // Every core sees the full limit until an iteration governor drives this.
   logic         [  NUM_STREAMS-1:0][     ITER_W-1:0] iter_limit;
 
-  assign iter_limit = '{default: ITER_W'(MAX_ITER)};
+  // GOVERNOR AND DISPATCH POLICY
+  gov_cfg_t     [  NUM_STREAMS-1:0]                  gov_cfg;
+  logic         [  NUM_STREAMS-1:0][     ITER_W-1:0] gov_limit;
+  disp_cfg_t                                         disp_cfg;
+  logic         [  NUM_STREAMS-1:0]                  core_wait;
+  logic         [  NUM_STREAMS-1:0]                  first_wait;
+  logic         [  NUM_STREAMS-1:0][  ROB_OCC_W-1:0] rob_held;
+
+  // Temporary tie-offs until the register block, the ingress and the ROB
+  // provide these signals.
+  assign gov_cfg    = '{default: GOV_CFG_RESET};
+  assign disp_cfg   = DISP_CFG_RESET;
+  assign first_wait = '0;
+
+  // Temporary count of ROB entries per stream, from allocation to the last
+  // egress beat, until the ROB reports its own.
+  logic [NUM_STREAMS-1:0][ROB_OCC_W-1:0] rob_held_r;
+  logic                                  out_stream;
+
+  assign out_stream = o_out_tuser[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rob_held_r <= '0;
+    end else begin
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        rob_held_r[stream] <= rob_held_r[stream]
+            + ROB_OCC_W'(rob_alloc && (rob_alloc_info.stream == 1'(stream)))
+            - ROB_OCC_W'(o_out_tvalid && i_out_tready && o_out_tlast &&
+                         (out_stream == 1'(stream)));
+      end
+    end
+  end
+
+  assign rob_held = rob_held_r;
+
+  // GOVERNOR
+  btn_gov u_gov (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg(gov_cfg),
+      .i_occupancy(lbuf_occupancy),
+      .i_core_wait(core_wait),
+      .o_limit(gov_limit)
+  );
+
+  assign iter_limit = gov_limit;
 
   // REGISTER BLOCK
   btn_csr #(
@@ -321,6 +366,8 @@ module btn_top
       .o_alloc_slot(alloc_slot),
       .i_alloc_take(alloc_take),
       .i_alloc_stream(alloc_stream),
+      .i_rsv(disp_cfg.rsv_lbuf),
+      .i_first_wait(first_wait),
       .i_wr_valid(wr_valid),
       .o_wr_ready(wr_ready),
       .i_wr_slot(wr_slot),
@@ -348,7 +395,8 @@ module btn_top
       .BUILD(BUILD),
       .NUM_CORES(NUM_CORES),
       .SLOTS(SLOTS),
-      .LBUF_SLOTS(LBUF_SLOTS)
+      .LBUF_SLOTS(LBUF_SLOTS),
+      .ROB_DEPTH(ROB_DEPTH)
   ) u_disp (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -372,6 +420,9 @@ module btn_top
       .i_rob_alloc_tag(rob_alloc_tag),
       .o_rob_alloc(rob_alloc),
       .o_rob_alloc_info(rob_alloc_info),
+      .i_rob_held(rob_held),
+      .i_cfg(disp_cfg),
+      .o_core_wait(core_wait),
       .i_core_park(core_park),
       .i_slot_free(slot_free),
       .o_load_valid(disp_load_valid),

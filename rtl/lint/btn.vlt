@@ -15,3 +15,7 @@ lint_off -rule PINCONNECTEMPTY -file "*/btn_top.sv" -match "*'o_enc_rd_*"
 // RX2 has no encoder ports, so the shell leaves those outputs of the top open.
 lint_off -rule PINCONNECTEMPTY -file "*/btn_rx2.sv" -match "*'o_enc_tready'*"
 lint_off -rule PINCONNECTEMPTY -file "*/btn_rx2.sv" -match "*'o_cw_t*"
+
+// The dispatcher takes the whole policy setting, and the buffer slot reserves
+// in it are applied by the LLR buffer instead.
+lint_off -rule UNUSEDSIGNAL -file "*/btn_disp.sv" -match "*'i_cfg'*"
