@@ -30,8 +30,10 @@ btn_ing     One per LLR port: header lookup, length checks, saturation,
             insertion, realignment into 8Z-LLR words
 btn_lbuf    16 frame slots in two 1R1W banks by word parity, slot allocation,
             per-stream arrival FIFOs and occupancy
-btn_disp    Picks the next frame, a core slot and a ROB entry, and streams the
-            frame and its rows over the load bus
+btn_disp    Picks the next frame by weighted round robin with per-stream
+            reserves, a core slot and a ROB entry, and streams the frame and
+            its rows over the load bus
+btn_gov     Per-stream iteration limit from the stream's buffer occupancy
 btn_core    Layered offset min-sum with four interleaved frame slots
 btn_cnu     Z check nodes of up to 32 inputs, two pipeline stages
 btn_rob     Completion arbiter, result storage, in-order delivery per stream,
@@ -103,6 +105,91 @@ The core built here sends its first beat three cycles after the start and
 unloads its lowest-numbered finished slot. The flipped-bit count is valid on
 beat 2 only, because its sum finishes one cycle after the last read. The
 other status fields hold on all three beats.
+
+Dispatch
+--------
+
+The oldest buffered frame of each stream waits in a stage register of its
+own, with its load-bus settings and its ROB allocation word already looked
+up. A dispatch decision is taken only from registers:
+
+- the staged frames
+- a core slot candidate, found one cycle earlier by the search from the core
+  after the last one loaded
+- per-stream flags saying that the reserves allow a core slot and a ROB entry,
+  also one cycle old
+
+The decision is registered before it allocates the ROB entry and starts the
+reads, so the park bits and the ROB's ready never reach the ROB in the same
+cycle. Decisions are at least three cycles apart, which is the rate of the
+load bus, and this spacing lets the candidate and the flags lag by a cycle
+without a slot or an entry being given out twice.
+
+=========  ================================================================
+Cycle      Step
+=========  ================================================================
+t          Decision: stream, core and slot
+t + 1      ROB allocation and tag
+t + 2      First buffer and row read (reads in t + 2 to t + 4)
+t + 4      First load beat at the dispatcher (beats in t + 4 to t + 6)
+=========  ================================================================
+
+The dispatcher records the stream of a core slot at the decision. The slot
+counts for that stream from then until ``o_slot_free`` rises after its unload.
+Each cycle the slots held per stream, the open slots of unparked cores and
+half of the unparked slots are counted into registers.
+
+Weighted round robin
+~~~~~~~~~~~~~~~~~~~~
+
+We keep the stream whose turn it is and the frames it has taken in the turn.
+A stream is eligible when its frame is staged and both reserve flags allow
+it. The dispatcher takes the stream of the turn when it is eligible and the
+other stream otherwise. A dispatch of the other stream ends the turn and
+counts as the first frame of the other stream's turn. The turn passes once
+the count reaches the stream's weight. In TRX only stream 0 is ever
+eligible.
+
+Reserves
+~~~~~~~~
+
+A stream may take a unit while the free units exceed the other stream's
+unmet reserve. The three resources are checked in two places:
+
+==============  ====================  ===================  =====================
+Resource        Free units            Held by a stream     Stream waiting
+==============  ====================  ===================  =====================
+Buffer slots    free slots            slots (LBUF_OCC)     port offers a first
+                                                           beat
+Core slots      open slots of         decision to slot     frame staged or
+                unparked cores        free                 buffered
+ROB entries     ROB_DEPTH minus       allocation to free   frame staged or
+                entries held                               buffered
+==============  ====================  ===================  =====================
+
+The buffer reserve gates the lbuf's slot offer to a port. Its flag is
+registered from the occupancy after the cycle's takes and releases, so it is
+exact in the next cycle. The core-slot reserve counts at most half of the
+unparked slots, and with that cap both streams can be blocked only when no
+slot is free.
+
+Iteration governor
+------------------
+
+Each stream has four step flags. A flag is set in a cycle in which the
+stream's occupancy is at least the step's threshold and the dispatcher
+reports ``o_core_wait`` for the stream, and it is cleared when the occupancy
+plus the hysteresis falls below the threshold. A threshold of 0 clears the
+flag. The limit is the smallest limit of the set flags, or 8, and it is
+registered from the flags' next state, so an occupancy change shows at
+``o_limit`` one cycle later. Every core reads the limit of the slot's stream
+in the P4 cycle of an iteration's last layer.
+
+``o_core_wait`` is registered in the dispatcher. It is set while the stream's
+frame is staged, no slot of an unparked core is open and the stream's ROB
+flag is set. Waiting for the load bus, the other stream's turn or reserve, or
+a ROB entry therefore never lowers the limit. When every core is parked,
+frames do wait for a core slot, so the limit falls once the buffer fills.
 
 Core pipeline
 -------------

@@ -588,6 +588,9 @@ module btn_disp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decide |=> !decide ##1 !decide);
   a_decide_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decide |-> eligible[pick_stream]);
+  a_turn_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    decide && eligible[turn_r] |-> (pick_stream == turn_r));
   a_issue_read_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue_valid_r |-> !rd_valid_r || (rd_beat_r == LAST_BEAT));
