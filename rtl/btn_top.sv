@@ -184,17 +184,56 @@ module btn_top
   logic                                              enc_frame_sent;  // to the statistics
   logic         [      ENTRY_W-1:0]                  enc_frame_entry;
 
-  // ITERATION LIMIT
-  // Temporary tie-off until the governor drives the limit. The cores and
-  // GOV_STS see 8 for both streams.
-  logic         [  NUM_STREAMS-1:0][     ITER_W-1:0] iter_limit;
-
-  assign iter_limit = '{default: ITER_W'(MAX_ITER)};
-
   // POLICY SETTINGS
   gov_cfg_t  [   NUM_STREAMS-1:0]                  gov_cfg;
   disp_cfg_t                                       disp_cfg;
   logic      [   NUM_STREAMS-1:0]                  abort_next;
+
+  // ITERATION LIMIT
+  logic         [  NUM_STREAMS-1:0][     ITER_W-1:0] iter_limit;
+
+  // GOVERNOR AND DISPATCH POLICY
+  logic         [  NUM_STREAMS-1:0][     ITER_W-1:0] gov_limit;
+  logic         [  NUM_STREAMS-1:0]                  core_wait;
+  logic         [  NUM_STREAMS-1:0]                  first_wait;
+  logic         [  NUM_STREAMS-1:0][  ROB_OCC_W-1:0] rob_held;
+
+  // Temporary tie-offs until the ingress and the ROB provide these signals.
+  assign first_wait = '0;
+
+  // Temporary count of ROB entries per stream, from allocation to the last
+  // egress beat, until the ROB reports its own.
+  logic [NUM_STREAMS-1:0][ROB_OCC_W-1:0] rob_held_r;
+  logic                                  out_stream;
+
+  assign out_stream = o_out_tuser[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rob_held_r <= '0;
+    end else begin
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        rob_held_r[stream] <= rob_held_r[stream]
+            + ROB_OCC_W'(rob_alloc && (rob_alloc_info.stream == 1'(stream)))
+            - ROB_OCC_W'(o_out_tvalid && i_out_tready && o_out_tlast &&
+                         (out_stream == 1'(stream)));
+      end
+    end
+  end
+
+  assign rob_held = rob_held_r;
+
+  // GOVERNOR
+  btn_gov u_gov (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg(gov_cfg),
+      .i_occupancy(lbuf_occupancy),
+      .i_core_wait(core_wait),
+      .o_limit(gov_limit)
+  );
+
+  assign iter_limit = gov_limit;
 
   // STATISTICS
   logic                                            stat_snapshot;
@@ -423,6 +462,8 @@ module btn_top
       .o_alloc_slot(alloc_slot),
       .i_alloc_take(alloc_take),
       .i_alloc_stream(alloc_stream),
+      .i_rsv(disp_cfg.rsv_lbuf),
+      .i_first_wait(first_wait),
       .i_wr_valid(wr_valid),
       .o_wr_ready(wr_ready),
       .i_wr_slot(wr_slot),
@@ -450,7 +491,8 @@ module btn_top
       .BUILD(BUILD),
       .NUM_CORES(NUM_CORES),
       .SLOTS(SLOTS),
-      .LBUF_SLOTS(LBUF_SLOTS)
+      .LBUF_SLOTS(LBUF_SLOTS),
+      .ROB_DEPTH(ROB_DEPTH)
   ) u_disp (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -474,6 +516,9 @@ module btn_top
       .i_rob_alloc_tag(rob_alloc_tag),
       .o_rob_alloc(rob_alloc),
       .o_rob_alloc_info(rob_alloc_info),
+      .i_rob_held(rob_held),
+      .i_cfg(disp_cfg),
+      .o_core_wait(core_wait),
       .i_core_park(core_park),
       .i_slot_free(slot_free),
       .o_load_valid(disp_load_valid),

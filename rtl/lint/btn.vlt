@@ -29,9 +29,9 @@ lint_off -rule PINCONNECTEMPTY -file "*/btn_rx2.sv" -match "*'o_cw_t*"
 // status is not read.
 lint_off -rule UNUSEDSIGNAL -file "*/btn_stat.sv" -match "*'i_out_status'[23]*"
 
-// The governor, the dispatch policy and the ingress abort look-ahead are
-// built separately, so their settings from the register block are not read
-// in the top yet.
-lint_off -rule UNUSEDSIGNAL -file "*/btn_top.sv" -match "*'gov_cfg'*"
-lint_off -rule UNUSEDSIGNAL -file "*/btn_top.sv" -match "*'disp_cfg'*"
+// The ingress abort look-ahead is built separately.
 lint_off -rule UNUSEDSIGNAL -file "*/btn_top.sv" -match "*'abort_next'*"
+
+// The dispatcher takes the whole policy setting, and the buffer slot reserves
+// in it are applied by the LLR buffer instead.
+lint_off -rule UNUSEDSIGNAL -file "*/btn_disp.sv" -match "*'i_cfg'*"
