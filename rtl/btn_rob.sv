@@ -38,20 +38,23 @@ module btn_rob
     output egress_status_t                         o_out_tuser,
 
     // OCCUPANCY
-    output logic [OCC_W-1:0] o_occupancy,
-    output logic [OCC_W-1:0] o_occupancy_peak
+    output logic [      OCC_W-1:0]            o_occupancy,
+    output logic [      OCC_W-1:0]            o_occupancy_peak,
+    output logic [NUM_STREAMS-1:0][OCC_W-1:0] o_stream_occupancy
 );
 
   localparam int BEAT_W = COLS_PER_BEAT * Z;
   localparam int BEAT_SHIFT = $clog2(BEAT_W);
   localparam int KEEP_W = BEAT_W / 8;
   localparam int KEEP_CNT_W = $clog2(KEEP_W + 1);
-  localparam int BUF_W = TAG_W;
-  localparam int OUT_W = BEAT_W + KEEP_W + 1 + TUSER_OUT_W + TAG_W + BUF_W;
+  localparam int IDX_W = $clog2(DEPTH);  // entry and buffer numbers
+  localparam int BUF_W = IDX_W;
+  localparam int OUT_W = BEAT_W + KEEP_W + 1 + TUSER_OUT_W + IDX_W + BUF_W;
 
   // FREE LISTS
   logic             entry_free;
-  logic [TAG_W-1:0] entry_free_id;
+  logic [IDX_W-1:0] entry_free_id;
+  logic [IDX_W-1:0] alloc_id;
   logic             buf_valid;
   logic [BUF_W-1:0] buf_id;
   logic             buf_take;
@@ -62,17 +65,19 @@ module btn_rob
 
   btn_rob_free #(
       .DEPTH(DEPTH),
-      .ID_W (TAG_W)
+      .ID_W (IDX_W)
   ) u_entry_free (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .o_valid  (o_alloc_ready),
-      .o_id     (o_alloc_tag),
+      .o_id     (alloc_id),
       .i_pop    (i_alloc),
       .i_push   (entry_free),
       .i_push_id(entry_free_id),
       .o_count  (entry_count)
   );
+
+  assign o_alloc_tag = TAG_W'(alloc_id);
 
   // Results land in a buffer taken at unload start, because the entry
   // number only arrives with the last beat.
@@ -97,7 +102,7 @@ module btn_rob
   logic                                        complete;
   logic         [       BUF_W-1:0]             complete_buf;
   core_status_t                                complete_status;
-  logic         [       TAG_W-1:0]             complete_tag;
+  logic         [       IDX_W-1:0]             complete_tag;
 
   btn_rob_unload #(
       .Z        (Z),
@@ -123,7 +128,7 @@ module btn_rob
       .o_complete_status(complete_status)
   );
 
-  assign complete_tag = complete_status.tag;
+  assign complete_tag = complete_status.tag[IDX_W-1:0];
 
   // RESULT RAMS, one per beat
   // The enables are held low in reset, because the cores' unload outputs are
@@ -132,8 +137,6 @@ module btn_rob
   logic [       BUF_W-1:0]             rd_buf;
   logic [UNLOAD_BEATS-1:0][BEAT_W-1:0] rd_data;
 
-  localparam int RAM_ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-
   for (genvar b = 0; b < UNLOAD_BEATS; b++) begin : g_ram
     btn_ram_1r1w #(
         .WIDTH(BEAT_W),
@@ -141,10 +144,10 @@ module btn_rob
     ) u_ram (
         .i_clk    (i_clk),
         .i_wr_en  (wr_en[b] && i_rst_n),
-        .i_wr_addr(wr_buf[b][RAM_ADDR_W-1:0]),
+        .i_wr_addr(wr_buf[b]),
         .i_wr_data(wr_data[b]),
         .i_rd_en  (rd_en[b] && i_rst_n),
-        .i_rd_addr(rd_buf[RAM_ADDR_W-1:0]),
+        .i_rd_addr(rd_buf),
         .o_rd_data(rd_data[b])
     );
   end
@@ -179,12 +182,12 @@ module btn_rob
 
   always_ff @(posedge i_clk) begin
     if (i_alloc) begin
-      info_stream_r[o_alloc_tag]    <= alloc_stream;
-      info_mcs_r[o_alloc_tag]       <= i_alloc_info.entry;
-      info_bank_r[o_alloc_tag]      <= i_alloc_info.bank;
-      info_len_err_r[o_alloc_tag]   <= i_alloc_info.len_err;
-      info_last_beat_r[o_alloc_tag] <= alloc_last_beat;
-      info_keep_r[o_alloc_tag]      <= alloc_keep;
+      info_stream_r[alloc_id]    <= alloc_stream;
+      info_mcs_r[alloc_id]       <= i_alloc_info.entry;
+      info_bank_r[alloc_id]      <= i_alloc_info.bank;
+      info_len_err_r[alloc_id]   <= i_alloc_info.len_err;
+      info_last_beat_r[alloc_id] <= alloc_last_beat;
+      info_keep_r[alloc_id]      <= alloc_keep;
     end
     if (complete) begin
       status_r[complete_tag] <= complete_status;
@@ -199,9 +202,9 @@ module btn_rob
       ref_bank_r <= 1'b0;
     end else begin
       for (int e = 0; e < DEPTH; e++) begin
-        if (i_alloc && (o_alloc_tag == TAG_W'(e))) begin
+        if (i_alloc && (alloc_id == IDX_W'(e))) begin
           done_r[e] <= 1'b0;
-        end else if (complete && (complete_tag == TAG_W'(e))) begin
+        end else if (complete && (complete_tag == IDX_W'(e))) begin
           done_r[e] <= 1'b1;
         end
       end
@@ -217,19 +220,29 @@ module btn_rob
 
   // STREAM LISTS
   // Each stream links its entries in dispatch order. The head moves on when
-  // its frame starts to leave, and the entry itself is freed at its last beat.
-  logic [      DEPTH-1:0][TAG_W-1:0] next_r;
-  logic [NUM_STREAMS-1:0][TAG_W-1:0] list_head_r;
-  logic [NUM_STREAMS-1:0][TAG_W-1:0] list_tail_r;
+  // its frame is chosen, and the entry itself is freed at its last beat. A
+  // frame chosen but not yet read can be put back at the head of its list.
+  logic [      DEPTH-1:0][IDX_W-1:0] next_r;
+  logic [NUM_STREAMS-1:0][IDX_W-1:0] list_head_r;
+  logic [NUM_STREAMS-1:0][IDX_W-1:0] list_tail_r;
   logic [NUM_STREAMS-1:0][OCC_W-1:0] list_count_r;
   logic [NUM_STREAMS-1:0]            list_alloc;
   logic [NUM_STREAMS-1:0]            advance;
+  logic [NUM_STREAMS-1:0]            restore;
+  logic [NUM_STREAMS-1:0]            link_tail;
   logic [NUM_STREAMS-1:0][OCC_W-1:0] count_left;
+
+  logic                              cur_valid_r;
+  logic                              cur_fresh_r;  // chosen, no beat read yet
+  logic [      IDX_W-1:0]            cur_entry_r;
+  logic                              last_out_r;  // stream of the current frame
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       list_alloc[s] = i_alloc && (alloc_stream == 1'(s));
-      count_left[s] = list_count_r[s] - OCC_W'(advance[s]);
+      count_left[s] = list_count_r[s] - OCC_W'(advance[s]) + OCC_W'(restore[s]);
+      link_tail[s] = (list_count_r[s] != '0) ||
+          (cur_valid_r && cur_fresh_r && (last_out_r == 1'(s)));
     end
   end
 
@@ -240,36 +253,47 @@ module btn_rob
       list_count_r <= '0;
     end else begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        if (list_alloc[s] && (count_left[s] == '0)) begin
-          list_head_r[s] <= o_alloc_tag;
+        if (restore[s]) begin
+          list_head_r[s] <= cur_entry_r;
+        end else if (list_alloc[s] && (count_left[s] == '0)) begin
+          list_head_r[s] <= alloc_id;
         end else if (advance[s]) begin
           list_head_r[s] <= next_r[list_head_r[s]];
         end
         if (list_alloc[s]) begin
-          list_tail_r[s] <= o_alloc_tag;
+          list_tail_r[s] <= alloc_id;
         end
         list_count_r[s] <= count_left[s] + OCC_W'(list_alloc[s]);
       end
     end
   end
 
+  // The tail is linked even while its list is empty when it is the fresh
+  // frame, because a put-back makes it the head again.
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (list_alloc[s] && (list_count_r[s] != '0)) begin
-        next_r[list_tail_r[s]] <= o_alloc_tag;
+      if (list_alloc[s] && link_tail[s]) begin
+        next_r[list_tail_r[s]] <= alloc_id;
       end
     end
   end
 
   // DELIVERY CHOICE
+  // A choice stays open until the frame's first beat is read, and that read
+  // waits for a cycle in which the egress output is empty or moving. A frame
+  // of the other stream that becomes ready before then replaces a frame that
+  // would repeat the previous frame's stream.
   logic [NUM_STREAMS-1:0] head_ok;
   logic                   pick;
-  logic                   last_out_r;
+  logic                   prev_out_r;  // stream of the frame before the current one
   logic                   choose;
-  logic [      TAG_W-1:0] pick_entry;
+  logic                   swap;
+  logic                   load;
+  logic [      IDX_W-1:0] pick_entry;
   logic                   issue;
   logic                   cur_end;
   logic                   issue_ok;
+  logic                   out_moving;
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
@@ -287,8 +311,6 @@ module btn_rob
   end
 
   // READ SEQUENCE
-  logic                            cur_valid_r;
-  logic           [     TAG_W-1:0] cur_entry_r;
   logic           [     BUF_W-1:0] cur_buf_r;
   logic           [           1:0] cur_beat_r;
   logic           [           1:0] cur_last_beat_r;
@@ -296,13 +318,17 @@ module btn_rob
   egress_status_t                  cur_user_r;
   egress_status_t                  pick_user;
 
-  assign issue   = cur_valid_r & issue_ok;
+  assign issue = cur_valid_r & issue_ok & (~cur_fresh_r | out_moving);
   assign cur_end = issue & (cur_beat_r == cur_last_beat_r);
-  assign choose  = (|head_ok) & (~cur_valid_r | cur_end);
+  assign choose = (|head_ok) & (~cur_valid_r | cur_end);
+  assign swap = cur_valid_r & cur_fresh_r & ~issue & (last_out_r == prev_out_r) & head_ok[~last_out_r];
+  assign load = choose | swap;
 
   always_comb begin
     advance = '0;
-    advance[pick] = choose;
+    restore = '0;
+    advance[pick] = load;
+    restore[last_out_r] = swap;
   end
 
   always_comb begin
@@ -319,23 +345,30 @@ module btn_rob
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cur_valid_r <= 1'b0;
+      cur_fresh_r <= 1'b0;
       cur_beat_r  <= '0;
       last_out_r  <= 1'b1;
+      prev_out_r  <= 1'b1;
     end else begin
-      if (choose) begin
+      if (load) begin
         cur_valid_r <= 1'b1;
+        cur_fresh_r <= 1'b1;
         cur_beat_r  <= '0;
         last_out_r  <= pick;
+        if (choose) begin
+          prev_out_r <= last_out_r;
+        end
       end else if (cur_end) begin
         cur_valid_r <= 1'b0;
       end else if (issue) begin
-        cur_beat_r <= cur_beat_r + 1'b1;
+        cur_fresh_r <= 1'b0;
+        cur_beat_r  <= cur_beat_r + 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (choose) begin
+    if (load) begin
       cur_entry_r     <= pick_entry;
       cur_buf_r       <= buf_r[pick_entry];
       cur_last_beat_r <= info_last_beat_r[pick_entry];
@@ -358,7 +391,7 @@ module btn_rob
   logic           [KEEP_W-1:0] side_keep_r;
   logic                        side_last_r;
   egress_status_t              side_user_r;
-  logic           [ TAG_W-1:0] side_entry_r;
+  logic           [ IDX_W-1:0] side_entry_r;
   logic           [ BUF_W-1:0] side_buf_r;
   logic           [KEEP_W-1:0] issue_keep;
 
@@ -392,7 +425,7 @@ module btn_rob
   logic [OUT_W-1:0] out_word;
   logic             out_valid;
   logic             out_pop;
-  logic [TAG_W-1:0] out_entry;
+  logic [IDX_W-1:0] out_entry;
   logic [BUF_W-1:0] out_buf;
 
   assign out_in = {
@@ -417,6 +450,7 @@ module btn_rob
   assign o_out_tvalid = out_valid & i_rst_n;
   assign {o_out_tdata, o_out_tkeep, o_out_tlast, o_out_tuser, out_entry, out_buf} = out_word;
   assign out_pop = out_valid & i_out_tready;
+  assign out_moving = ~out_valid | i_out_tready;
 
   assign entry_free = out_pop & o_out_tlast;
   assign entry_free_id = out_entry;
@@ -452,9 +486,25 @@ module btn_rob
   assign o_occupancy      = occ_r;
   assign o_occupancy_peak = peak_r;
 
+  // Entries held per stream
+  logic [NUM_STREAMS-1:0][OCC_W-1:0] stream_occ_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stream_occ_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        stream_occ_r[s] <= stream_occ_r[s] + OCC_W'(list_alloc[s])
+            - OCC_W'(entry_free && (o_out_tuser.stream == 1'(s)));
+      end
+    end
+  end
+
+  assign o_stream_occupancy = stream_occ_r;
+
   // ASSERTIONS
-  if ((1 << BEAT_SHIFT) != BEAT_W || DEPTH > (1 << TAG_W)) begin : g_size_check
-    $error("Z must be a power of two and DEPTH must fit the tag");
+  if ((1 << BEAT_SHIFT) != BEAT_W || DEPTH < 2 || DEPTH > (1 << TAG_W)) begin : g_size_check
+    $error("Z must be a power of two and DEPTH must be 2 or more and fit the tag");
   end
 
 `ifndef SYNTHESIS
@@ -483,8 +533,8 @@ module btn_rob
       seq_out_r <= '0;
     end else begin
       if (i_alloc) begin
-        in_use_r[o_alloc_tag]    <= 1'b1;
-        entry_seq_r[o_alloc_tag] <= seq_in_r[alloc_stream];
+        in_use_r[alloc_id]    <= 1'b1;
+        entry_seq_r[alloc_id] <= seq_in_r[alloc_stream];
         seq_in_r[alloc_stream]   <= seq_in_r[alloc_stream] + 1;
       end
       if (entry_free) begin
@@ -502,7 +552,7 @@ module btn_rob
   a_alloc_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> o_alloc_ready);
   a_alloc_unused :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !in_use_r[o_alloc_tag]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !in_use_r[alloc_id]);
   a_alloc_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc |-> (i_alloc_info.out_bits != '0) &&
@@ -515,7 +565,7 @@ module btn_rob
     complete |-> in_use_r[complete_tag] && !done_r[complete_tag]);
   a_ref_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    complete |-> !(i_alloc && (o_alloc_tag == complete_tag)));
+    complete |-> !(i_alloc && (alloc_id == complete_tag)));
   a_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     entry_free |-> (entry_seq_r[entry_free_id] == seq_out_r[out_stream]));
@@ -532,7 +582,21 @@ module btn_rob
     32'(list_count_r[0]) + 32'(list_count_r[1]) <= 32'(occ_r));
   a_choose_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    choose |-> done_r[pick_entry] && in_use_r[pick_entry]);
+    load |-> done_r[pick_entry] && in_use_r[pick_entry]);
+  a_swap_other :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap |-> pick != last_out_r);
+  a_restore_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    swap |-> in_use_r[cur_entry_r] && done_r[cur_entry_r]);
+  a_complete_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    complete |-> 32'(complete_status.tag) < DEPTH);
+  a_stream_occupancy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(stream_occ_r[0]) + 32'(stream_occ_r[1]) == 32'(occ_r));
+  a_list_within_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    list_count_r[0] <= stream_occ_r[0] && list_count_r[1] <= stream_occ_r[1]);
 `endif
 
 endmodule

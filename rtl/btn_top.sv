@@ -140,6 +140,7 @@ module btn_top
   logic                                              ref_dec_bank;
   logic         [    ROB_OCC_W-1:0]                  rob_occupancy;
   logic         [    ROB_OCC_W-1:0]                  rob_peak;
+  logic         [  NUM_STREAMS-1:0][  ROB_OCC_W-1:0] rob_held;
 
   // LOAD BUS, at the dispatcher and at the cores
   logic         [    NUM_CORES-1:0]                  disp_load_valid;
@@ -546,7 +547,8 @@ module btn_top
       .o_out_tlast(o_out_tlast),
       .o_out_tuser(o_out_tuser),
       .o_occupancy(rob_occupancy),
-      .o_occupancy_peak(rob_peak)
+      .o_occupancy_peak(rob_peak),
+      .o_stream_occupancy(rob_held)
   );
 
   // ENCODER PORTS

@@ -15,3 +15,7 @@ lint_off -rule PINCONNECTEMPTY -file "*/btn_top.sv" -match "*'o_enc_rd_*"
 // RX2 has no encoder ports, so the shell leaves those outputs of the top open.
 lint_off -rule PINCONNECTEMPTY -file "*/btn_rx2.sv" -match "*'o_enc_tready'*"
 lint_off -rule PINCONNECTEMPTY -file "*/btn_rx2.sv" -match "*'o_cw_t*"
+
+// The dispatcher's ROB reserves will read the entries held per stream. Until
+// they are wired, the top leaves the ROB's per-stream count unread.
+lint_off -rule UNUSEDSIGNAL -file "*/btn_top.sv" -match "*'rob_held'*"
