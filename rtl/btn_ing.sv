@@ -25,6 +25,7 @@ module btn_ing
     input code_cfg_t [NUM_BANKS-1:0][MAX_CODES-1:0] i_code_cfg,
     input logic                                     i_early_term,
     input logic                                     i_abort,
+    input logic                                     i_abort_next,
 
     // FRAME BOUNDARY AND BANK REFERENCE
     output logic o_in_frame,
@@ -35,6 +36,9 @@ module btn_ing
     // ERROR EVENTS
     output logic o_hdr_err,
     output logic o_len_err,
+
+    // FIRST BEAT OFFERED BETWEEN FRAMES
+    output logic o_first_wait,
 
     // LBUF SLOT ALLOCATION
     input  logic                   i_alloc_valid,
@@ -102,33 +106,20 @@ module btn_ing
 
   // PORT STATE
   logic [            1:0] state_r;
+  logic [            1:0] state_nxt;
   logic [     BEAT_W-1:0] beat_r;
   logic [     BEAT_W-1:0] last_beat_r;
   logic [GROUP_CNT_W-1:0] last_groups_r;
+  logic                   tready_r;
+  logic                   tready_nxt;
   logic                   closing;
-  logic                   beat_ready;
-  logic                   tready;
   logic                   accept;
   logic                   hdr_accept;
   logic                   good_start;
 
-  assign closing = i_abort && (state_r != PORT_IDLE);
-
-  // A bad header is taken at once, a good one waits for a slot.
-  always_comb begin
-    if (!i_rst_n || closing) begin
-      tready = 1'b0;
-    end else begin
-      case (state_r)
-        PORT_IDLE: tready = !hdr_ok || (i_alloc_valid && beat_ready);
-        PORT_GOOD: tready = beat_ready;
-        default:   tready = 1'b1;
-      endcase
-    end
-  end
-
-  assign o_llr_tready = tready;
-  assign accept       = i_llr_tvalid && tready;
+  assign closing      = i_abort && (state_r != PORT_IDLE);
+  assign o_llr_tready = tready_r && i_rst_n;
+  assign accept       = i_llr_tvalid && o_llr_tready;
   assign hdr_accept   = accept && (state_r == PORT_IDLE);
   assign good_start   = hdr_accept && hdr_ok;
 
@@ -152,34 +143,42 @@ module btn_ing
   assign beat_end   = i_llr_tlast || at_last_beat;
   assign beat_err   = (i_llr_tkeep != keep_expected) || (i_llr_tlast != at_last_beat);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r <= PORT_IDLE;
-      beat_r  <= '0;
-    end else if (closing) begin
-      state_r <= PORT_IDLE;
+  always_comb begin
+    state_nxt = state_r;
+    if (closing) begin
+      state_nxt = PORT_IDLE;
     end else if (accept) begin
       case (state_r)
         PORT_IDLE: begin
-          beat_r <= BEAT_W'(1);
           if (!i_llr_tlast) begin
-            state_r <= hdr_ok ? PORT_GOOD : PORT_DROP;
+            state_nxt = hdr_ok ? PORT_GOOD : PORT_DROP;
           end
         end
         PORT_GOOD: begin
-          beat_r <= beat_r + 1'b1;
           if (i_llr_tlast) begin
-            state_r <= PORT_IDLE;
+            state_nxt = PORT_IDLE;
           end else if (at_last_beat) begin
-            state_r <= PORT_OVER;
+            state_nxt = PORT_OVER;
           end
         end
         default: begin
           if (i_llr_tlast) begin
-            state_r <= PORT_IDLE;
+            state_nxt = PORT_IDLE;
           end
         end
       endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= PORT_IDLE;
+      beat_r  <= '0;
+    end else begin
+      state_r <= state_nxt;
+      if (accept && !closing) begin
+        beat_r <= (state_r == PORT_IDLE) ? BEAT_W'(1) : beat_r + 1'b1;
+      end
     end
   end
 
@@ -190,16 +189,130 @@ module btn_ing
     end
   end
 
+  // BEAT FIFO
+  // Two entries, so a beat accepted on last cycle's TREADY always has room.
+  // A first beat leaves only with a buffer slot, which it takes as it leaves.
+  localparam int FIFO_DEPTH = 2;
+
+  logic        [FIFO_DEPTH-1:0]                  fifo_valid_r;
+  logic        [FIFO_DEPTH-1:0][LANES*LLR_W-1:0] fifo_data_r;
+  logic        [FIFO_DEPTH-1:0][     KEEP_W-1:0] fifo_keep_r;
+  logic        [FIFO_DEPTH-1:0]                  fifo_first_r;
+  logic        [FIFO_DEPTH-1:0]                  fifo_end_r;
+  logic        [FIFO_DEPTH-1:0]                  fifo_err_r;
+  frame_desc_t [FIFO_DEPTH-1:0]                  fifo_desc_r;
+  logic        [FIFO_DEPTH-1:0][     ROWS_W-1:0] fifo_rows_r;
+  logic                                          fifo_rd_r;
+  logic                                          fifo_wr_r;
+  logic                                          fifo_tail;
+  logic                                          push;
+  logic                                          pop;
+  logic                                          head_ready;
+  logic                                          close_tail;
+  logic                                          close_align;
+  logic        [           1:0]                  fifo_count;
+  logic        [           1:0]                  fifo_count_nxt;
+  logic                                          first_left;
+
+  assign fifo_tail   = ~fifo_wr_r;
+  assign fifo_count  = 2'(fifo_valid_r[0]) + 2'(fifo_valid_r[1]);
+  assign push        = beat_valid;
+  assign head_ready  = fifo_valid_r[fifo_rd_r] && (!fifo_first_r[fifo_rd_r] || i_alloc_valid);
+
+  // An abort ends the frame at its newest beat, which is either still queued
+  // here or already in the word builder.
+  assign close_tail  = closing && (state_r == PORT_GOOD) && (fifo_count != '0);
+  assign close_align = closing && (state_r == PORT_GOOD) && (fifo_count == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fifo_valid_r <= '0;
+      fifo_rd_r    <= 1'b0;
+      fifo_wr_r    <= 1'b0;
+    end else begin
+      if (pop) begin
+        fifo_valid_r[fifo_rd_r] <= 1'b0;
+        fifo_rd_r               <= ~fifo_rd_r;
+      end
+      if (push) begin
+        fifo_valid_r[fifo_wr_r] <= 1'b1;
+        fifo_wr_r               <= ~fifo_wr_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      fifo_data_r[fifo_wr_r]  <= i_llr_tdata;
+      fifo_keep_r[fifo_wr_r]  <= i_llr_tkeep;
+      fifo_first_r[fifo_wr_r] <= good_start;
+      fifo_end_r[fifo_wr_r]   <= beat_end;
+      fifo_err_r[fifo_wr_r]   <= beat_err;
+      fifo_desc_r[fifo_wr_r]  <= hdr_desc;
+      fifo_rows_r[fifo_wr_r]  <= hdr_rows;
+    end
+    if (close_tail) begin
+      fifo_end_r[fifo_tail] <= 1'b1;
+      fifo_err_r[fifo_tail] <= 1'b1;
+    end
+  end
+
+  // A queued first beat that has no slot yet keeps the next first beat out.
+  always_comb begin
+    fifo_count_nxt = fifo_count + 2'(push) - 2'(pop);
+    first_left = push && good_start;
+    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+      if (fifo_valid_r[entry] && fifo_first_r[entry] && !(pop && (entry == int'(fifo_rd_r)))) begin
+        first_left = 1'b1;
+      end
+    end
+  end
+
+  // REGISTERED TREADY
+  // A first beat next cycle needs a slot offered now and not taken now. The
+  // cycle of an abort write holds TREADY low while a frame is in progress.
+  logic slot_next;
+
+  assign slot_next = i_alloc_valid && !o_alloc_take && !first_left;
+
+  always_comb begin
+    case (state_nxt)
+      PORT_IDLE: tready_nxt = (fifo_count_nxt < 2'(FIFO_DEPTH)) && slot_next;
+      PORT_GOOD: tready_nxt = fifo_count_nxt < 2'(FIFO_DEPTH);
+      default:   tready_nxt = 1'b1;
+    endcase
+    if (i_abort_next && (state_nxt != PORT_IDLE)) begin
+      tready_nxt = 1'b0;
+    end
+  end
+
+  // The reset value lets the first cycle after reset take a beat, when every
+  // slot is free and the FIFO is empty.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tready_r <= 1'b1;
+    end else begin
+      tready_r <= tready_nxt;
+    end
+  end
+
   // FRAME EVENTS
   assign o_in_frame   = (state_r != PORT_IDLE) || i_llr_tvalid;
+  assign o_first_wait = (state_r == PORT_IDLE) && i_llr_tvalid;
   assign o_frame_end  = (accept && i_llr_tlast) || closing;
-  assign o_alloc_take = good_start;
+  assign o_alloc_take = pop && fifo_first_r[fifo_rd_r];
   assign o_ref_inc    = good_start;
   assign o_ref_bank   = hdr_entry.bank;
   assign o_hdr_err    = hdr_accept && !hdr_ok;
   assign o_len_err    = o_wr_valid && i_wr_ready && o_wr_last && o_wr_desc.len_err;
 
   // WORD BUILDER
+  logic beat_ready;
+  logic head_last_close;
+
+  assign pop             = head_ready && beat_ready;
+  assign head_last_close = close_tail && (fifo_count == 2'd1);
+
   btn_ing_align #(
       .Z         (Z),
       .LANES     (LANES),
@@ -207,17 +320,17 @@ module btn_ing
   ) u_align (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_beat_valid(beat_valid),
+      .i_beat_valid(head_ready),
       .o_beat_ready(beat_ready),
-      .i_beat_data (i_llr_tdata),
-      .i_beat_keep (i_llr_tkeep),
-      .i_beat_first(good_start),
-      .i_beat_end  (beat_end),
-      .i_beat_err  (beat_err),
-      .i_close     (closing && (state_r == PORT_GOOD)),
+      .i_beat_data (fifo_data_r[fifo_rd_r]),
+      .i_beat_keep (fifo_keep_r[fifo_rd_r]),
+      .i_beat_first(fifo_first_r[fifo_rd_r]),
+      .i_beat_end  (fifo_end_r[fifo_rd_r] || head_last_close),
+      .i_beat_err  (fifo_err_r[fifo_rd_r] || head_last_close),
+      .i_close     (close_align),
       .i_frame_slot(i_alloc_slot),
-      .i_frame_desc(hdr_desc),
-      .i_frame_rows(hdr_rows),
+      .i_frame_desc(fifo_desc_r[fifo_rd_r]),
+      .i_frame_rows(fifo_rows_r[fifo_rd_r]),
       .o_wr_valid  (o_wr_valid),
       .i_wr_ready  (i_wr_ready),
       .o_wr_slot   (o_wr_slot),
@@ -230,12 +343,18 @@ module btn_ing
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [2:0] frames_open_r;  // good headers whose last word is not yet written
+  logic [1:0] takes_behind_r;  // good headers whose slot is not yet taken
+  logic       first_pending_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      frames_open_r <= '0;
+      frames_open_r   <= '0;
+      takes_behind_r  <= '0;
+      first_pending_r <= 1'b0;
     end else begin
-      frames_open_r <= frames_open_r + 3'(good_start) - 3'(o_wr_valid && i_wr_ready && o_wr_last);
+      frames_open_r   <= frames_open_r + 3'(good_start) - 3'(o_wr_valid && i_wr_ready && o_wr_last);
+      takes_behind_r  <= takes_behind_r + 2'(good_start) - 2'(o_alloc_take);
+      first_pending_r <= first_left;
     end
   end
 
@@ -243,16 +362,21 @@ module btn_ing
   assert property (@(posedge i_clk) !i_rst_n |-> !o_llr_tready);
   a_take_needs_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_take |-> i_alloc_valid);
-  a_ref_with_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ref_inc == o_alloc_take);
-  a_hdr_err_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_hdr_err && o_alloc_take));
   a_no_beat_on_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) closing |-> !accept);
+  a_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> fifo_count < 2'(FIFO_DEPTH));
+  a_first_with_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hdr_accept |-> fifo_count < 2'(FIFO_DEPTH) && !first_pending_r);
+  a_close_open_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_tail |-> !fifo_end_r[fifo_tail]);
   a_last_beat_late :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) good_start |-> hdr_last_beat >= BEAT_W'(2));
   a_frames_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) frames_open_r <= 3'd3);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frames_open_r <= 3'd4);
+  a_takes_follow_headers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) takes_behind_r <= 2'd1);
   a_write_of_open_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_valid |-> frames_open_r != '0);
 `endif

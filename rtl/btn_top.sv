@@ -102,6 +102,8 @@ module btn_top
   logic         [    NUM_PORTS-1:0][LBUF_SLOT_W-1:0] alloc_slot;
   logic         [    NUM_PORTS-1:0]                  alloc_take;
   logic         [    NUM_PORTS-1:0]                  alloc_stream;
+  logic         [    NUM_PORTS-1:0]                  abort_next;
+  logic         [  NUM_STREAMS-1:0]                  first_wait;
   logic         [    NUM_PORTS-1:0]                  wr_valid;
   logic         [    NUM_PORTS-1:0]                  wr_ready;
   logic         [    NUM_PORTS-1:0][LBUF_SLOT_W-1:0] wr_slot;
@@ -278,12 +280,14 @@ module btn_top
         .i_code_cfg(code_cfg),
         .i_early_term(early_term),
         .i_abort(abort[port]),
+        .i_abort_next(abort_next[port]),
         .o_in_frame(in_frame[port]),
         .o_frame_end(frame_end[port]),
         .o_ref_inc(ref_inc[port]),
         .o_ref_bank(ref_inc_bank[port]),
         .o_hdr_err(hdr_err[port]),
         .o_len_err(len_err[port]),
+        .o_first_wait(first_wait[port]),
         .i_alloc_valid(alloc_valid[port]),
         .i_alloc_slot(alloc_slot[port]),
         .o_alloc_take(alloc_take[port]),
@@ -297,6 +301,10 @@ module btn_top
     );
 
     assign alloc_stream[port] = 1'(port);
+
+    // Temporary tie-off until the register block decodes the abort write's
+    // setup phase.
+    assign abort_next[port]   = 1'b0;
   end
 
   // Stream 1 of TRX belongs to the encoder, which is not built yet. Its port
@@ -308,6 +316,7 @@ module btn_top
     assign ref_inc_bank[stream] = 1'b0;
     assign hdr_err[stream] = 1'b0;
     assign len_err[stream] = 1'b0;
+    assign first_wait[stream] = 1'b0;
   end
 
   // LLR BUFFER

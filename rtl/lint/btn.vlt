@@ -19,3 +19,7 @@ lint_off -rule PINCONNECTEMPTY -file "*/btn_rx2.sv" -match "*'o_cw_t*"
 // The dispatcher's ROB reserves will read the entries held per stream. Until
 // they are wired, the top leaves the ROB's per-stream count unread.
 lint_off -rule UNUSEDSIGNAL -file "*/btn_top.sv" -match "*'rob_held'*"
+
+// The buffer's slot reserves will read which ports offer a first beat. Until
+// they are wired, the top leaves the ingress flag unread.
+lint_off -rule UNUSEDSIGNAL -file "*/btn_top.sv" -match "*'first_wait'*"
