@@ -9,11 +9,15 @@ export TMPDIR ?= /tmp
 export PYTHONPYCACHEPREFIX := $(abspath $(BUILD_DIR))/pycache
 
 # LINT
-# Every shipped build at the product size and at the layout size.
+# Every shipped build at the product size and the layout size, and at the
+# proof size with two cores of two slots, two codes a bank and eight ROB
+# entries.
 BUILDS := trx rx2
-LINT_Z := 64 16
+LINT_Z := 64 16 4
 LINT_RUNS := $(foreach build,$(BUILDS),$(foreach z,$(LINT_Z),$(build).$(z)))
 LINT_WAIVERS := $(RTL_DIR)/lint/btn.vlt
+LINT_PROOF_PARAMS := -GNUM_CORES=2 -GSLOTS=2 -GNUM_CODES=2 -GROB_DEPTH=8
+lint_params = -GZ=$(subst .,,$(suffix $*)) $(if $(filter .4,$(suffix $*)),$(LINT_PROOF_PARAMS))
 
 # Slang adds its extra checks and its driver analysis. Unused signals are left
 # to Verilator, whose waivers name each one. Casts to a named width are house
@@ -48,13 +52,11 @@ lint: $(addprefix lint-verilator-,$(LINT_RUNS)) $(addprefix lint-slang-,$(LINT_R
 
 lint-verilator-%:
 	$(VERILATOR) -Wall --lint-only $(LINT_WAIVERS) \
-	  -F $(RTL_DIR)/btn_$(basename $*).f --top-module btn_$(basename $*) \
-	  -GZ=$(subst .,,$(suffix $*))
+	  -F $(RTL_DIR)/btn_$(basename $*).f --top-module btn_$(basename $*) $(lint_params)
 
 lint-slang-%:
 	$(SLANG) -q --error-limit=20 $(SLANG_FLAGS) -Werror \
-	  -F $(RTL_DIR)/btn_$(basename $*).f --top btn_$(basename $*) \
-	  -GZ=$(subst .,,$(suffix $*))
+	  -F $(RTL_DIR)/btn_$(basename $*).f --top btn_$(basename $*) $(lint_params)
 
 elab: $(addprefix elab-,$(ELAB_RUNS))
 	@echo "elab: $(words $(ELAB_RUNS)) reads without latches, loops or driver faults"
