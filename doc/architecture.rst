@@ -45,13 +45,41 @@ Ingress to lbuf
 ~~~~~~~~~~~~~~~
 
 The lbuf offers each ingress port a free slot (``o_alloc_valid``,
-``o_alloc_slot``). The ingress takes it with ``i_alloc_take`` in the cycle of
-header acceptance. Port 0 is offered the lowest free slot and port 1 the
+``o_alloc_slot``). Port 0 is offered the lowest free slot and port 1 the
 highest, so both can take one in the same cycle. Words are written with a
 valid/ready handshake, one word a cycle. ``i_wr_last`` marks word 4 and
 carries the frame descriptor, and the frame enters the arrival FIFO of its
 stream in that cycle. In RX2 the two ports share the write port through a
 round-robin arbiter.
+
+TREADY of an LLR port is a flop. Each ingress checks the header and the length
+of a beat at the port and places the beats of good frames in a two-entry FIFO
+in front of the word builder, so a beat accepted on the previous cycle's
+prediction always has room. The flop is set for the next cycle when:
+
+- the port will be between frames, the FIFO will have room, and a slot is
+  offered now that is neither taken now nor owed to a first beat still in the
+  FIFO
+- the port will be inside a good frame and the FIFO will have room
+- the port will be discarding a bad header's beats or a late TLAST
+
+It is cleared for the next cycle when ``i_abort_next`` is high and a frame will
+be in progress, so no beat is accepted in the cycle of the abort write. The
+reset value is 1, because every slot is free and the FIFO is empty in the
+first cycle after reset.
+
+The header acceptance (bank reference, HDR_ERR, ET_EN sample) happens at the
+port. The slot is taken with ``i_alloc_take`` one cycle or more later, when the
+first beat leaves the FIFO, and the first beat waits there while no slot is
+offered. An abort marks the newest queued beat of the frame as its end, or
+closes the word builder's frame directly when the FIFO holds none.
+``o_first_wait`` is high while the port is between frames with TVALID high,
+for the lbuf's slot reserves.
+
+The prediction assumes that a slot offered to a port and not taken is still
+offered to it in the next cycle. The present lbuf offers a lone free slot to
+the two RX2 ports in turn, so there a predicted first beat can wait a cycle or
+two in the FIFO, and TREADY falls once the FIFO is full.
 
 Lbuf to dispatch
 ~~~~~~~~~~~~~~~~
@@ -128,3 +156,38 @@ acceptance. The ROB pulses ``o_ref_dec`` when a frame's result is written. The
 ingress reports ``o_in_frame`` (a frame in progress or a first beat offered)
 and ``o_frame_end`` (a TLAST accepted or an abort), which the code table uses
 to land commits.
+
+Reorder buffer
+--------------
+
+The ROB allocates an entry at dispatch and links it into its stream's list in
+dispatch order. A core's result is written into a result buffer taken at
+unload start, and the entry is marked done with its last beat. The list head
+of each stream is the stream's next frame, and it can leave once it is done.
+
+Delivery reads one frame at a time, one beat a cycle, into a two-word egress
+buffer. A frame is chosen when the previous frame's last beat is read, so
+frames leave back to back. In RX2 the choice goes to the stream that did not
+send the previous frame when both heads are done.
+
+The choice stays open until the frame's first beat is read, and that read
+waits for a cycle in which the egress output is empty or accepts a beat. If
+the other stream's head becomes done in the meantime and the chosen frame
+would repeat the stream of the frame before it, the chosen frame is put back
+at the head of its list and the other stream's frame takes its place. After a
+long egress stall the streams therefore alternate from the first frame on. A first beat read just before
+the egress stalls is still final, so a frame that completes during that stall
+waits for the next boundary.
+
+======================  ===================================================
+Output                  Meaning
+======================  ===================================================
+``o_occupancy``         Entries allocated and not yet freed
+``o_occupancy_peak``    Largest ``o_occupancy`` since reset
+``o_stream_occupancy``  Entries held per stream, from allocation to the
+                        acceptance of the frame's last egress beat
+======================  ===================================================
+
+Entry and result-buffer numbers are ceil(log2(ROB_DEPTH)) bits wide inside the
+ROB and widened to the 7-bit tag at the dispatcher port, so any depth from 2
+to 128 entries builds.
