@@ -185,9 +185,9 @@ module btn_top
   logic         [      ENTRY_W-1:0]                  enc_frame_entry;
 
   // POLICY SETTINGS
-  gov_cfg_t  [   NUM_STREAMS-1:0]                  gov_cfg;
-  disp_cfg_t                                       disp_cfg;
-  logic      [   NUM_STREAMS-1:0]                  abort_next;
+  gov_cfg_t     [  NUM_STREAMS-1:0]                  gov_cfg;
+  disp_cfg_t                                         disp_cfg;
+  logic         [  NUM_STREAMS-1:0]                  abort_next;
 
   // ITERATION LIMIT
   logic         [  NUM_STREAMS-1:0][     ITER_W-1:0] iter_limit;
@@ -197,31 +197,6 @@ module btn_top
   logic         [  NUM_STREAMS-1:0]                  core_wait;
   logic         [  NUM_STREAMS-1:0]                  first_wait;
   logic         [  NUM_STREAMS-1:0][  ROB_OCC_W-1:0] rob_held;
-
-  // Temporary tie-offs until the ingress and the ROB provide these signals.
-  assign first_wait = '0;
-
-  // Temporary count of ROB entries per stream, from allocation to the last
-  // egress beat, until the ROB reports its own.
-  logic [NUM_STREAMS-1:0][ROB_OCC_W-1:0] rob_held_r;
-  logic                                  out_stream;
-
-  assign out_stream = o_out_tuser[0];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rob_held_r <= '0;
-    end else begin
-      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-        rob_held_r[stream] <= rob_held_r[stream]
-            + ROB_OCC_W'(rob_alloc && (rob_alloc_info.stream == 1'(stream)))
-            - ROB_OCC_W'(o_out_tvalid && i_out_tready && o_out_tlast &&
-                         (out_stream == 1'(stream)));
-      end
-    end
-  end
-
-  assign rob_held = rob_held_r;
 
   // GOVERNOR
   btn_gov u_gov (
@@ -236,24 +211,24 @@ module btn_top
   assign iter_limit = gov_limit;
 
   // STATISTICS
-  logic                                            stat_snapshot;
-  logic      [   NUM_STREAMS-1:0][ WIN_LOG2_W-1:0] win_log2n;
-  logic                                            win_restart;
-  logic      [   NUM_STREAMS-1:0][ WIN_MEAN_W-1:0] win_mean;
-  logic      [   NUM_STREAMS-1:0][WIN_COUNT_W-1:0] win_count;
-  logic      [   NUM_STREAMS-1:0]                  win_done;
-  logic                                            st_req;
-  logic                                            st_stream;
-  logic      [       ENTRY_W-1:0]                  st_entry;
-  logic      [STAT_COUNTER_W-1:0]                  st_counter;
-  logic                                            st_ack;
-  logic      [        STAT_W-1:0]                  st_rdata;
-  logic      [   NUM_STREAMS-1:0]                  stat_in_valid;
-  logic      [   NUM_STREAMS-1:0]                  stat_in_ready;
-  logic      [   NUM_STREAMS-1:0]                  stat_in_last;
-  logic      [   NUM_STREAMS-1:0][    ENTRY_W-1:0] stat_in_entry;
-  logic                                            cw_done;
-  logic      [       ENTRY_W-1:0]                  cw_entry;
+  logic                                       stat_snapshot;
+  logic [   NUM_STREAMS-1:0][ WIN_LOG2_W-1:0] win_log2n;
+  logic                                       win_restart;
+  logic [   NUM_STREAMS-1:0][ WIN_MEAN_W-1:0] win_mean;
+  logic [   NUM_STREAMS-1:0][WIN_COUNT_W-1:0] win_count;
+  logic [   NUM_STREAMS-1:0]                  win_done;
+  logic                                       st_req;
+  logic                                       st_stream;
+  logic [       ENTRY_W-1:0]                  st_entry;
+  logic [STAT_COUNTER_W-1:0]                  st_counter;
+  logic                                       st_ack;
+  logic [        STAT_W-1:0]                  st_rdata;
+  logic [   NUM_STREAMS-1:0]                  stat_in_valid;
+  logic [   NUM_STREAMS-1:0]                  stat_in_ready;
+  logic [   NUM_STREAMS-1:0]                  stat_in_last;
+  logic [   NUM_STREAMS-1:0][    ENTRY_W-1:0] stat_in_entry;
+  logic                                       cw_done;
+  logic [       ENTRY_W-1:0]                  cw_entry;
 
   // REGISTER BLOCK
   btn_csr #(
@@ -429,12 +404,14 @@ module btn_top
         .i_code_cfg(code_cfg),
         .i_early_term(early_term),
         .i_abort(abort[port]),
+        .i_abort_next(abort_next[port]),
         .o_in_frame(in_frame[port]),
         .o_frame_end(frame_end[port]),
         .o_ref_inc(ref_inc[port]),
         .o_ref_bank(ref_inc_bank[port]),
         .o_hdr_err(hdr_err[port]),
         .o_len_err(len_err[port]),
+        .o_first_wait(first_wait[port]),
         .i_alloc_valid(alloc_valid[port]),
         .i_alloc_slot(alloc_slot[port]),
         .o_alloc_take(alloc_take[port]),
@@ -448,6 +425,11 @@ module btn_top
     );
 
     assign alloc_stream[port] = 1'(port);
+  end
+
+  // TRX stream 1 has no LLR port, and the policy has no effect in TRX.
+  for (genvar stream = NUM_PORTS; stream < NUM_STREAMS; stream++) begin : g_no_ing
+    assign first_wait[stream] = 1'b0;
   end
 
   // LLR BUFFER
@@ -693,7 +675,8 @@ module btn_top
       .o_out_tlast(o_out_tlast),
       .o_out_tuser(o_out_tuser),
       .o_occupancy(rob_occupancy),
-      .o_occupancy_peak(rob_peak)
+      .o_occupancy_peak(rob_peak),
+      .o_stream_occupancy(rob_held)
   );
 
   // ENCODER

@@ -29,9 +29,6 @@ lint_off -rule PINCONNECTEMPTY -file "*/btn_rx2.sv" -match "*'o_cw_t*"
 // status is not read.
 lint_off -rule UNUSEDSIGNAL -file "*/btn_stat.sv" -match "*'i_out_status'[23]*"
 
-// The ingress abort look-ahead is built separately.
-lint_off -rule UNUSEDSIGNAL -file "*/btn_top.sv" -match "*'abort_next'*"
-
 // The dispatcher takes the whole policy setting, and the buffer slot reserves
 // in it are applied by the LLR buffer instead.
 lint_off -rule UNUSEDSIGNAL -file "*/btn_disp.sv" -match "*'i_cfg'*"
