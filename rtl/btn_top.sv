@@ -180,7 +180,6 @@ module btn_top
   enc_stair_t                                        enc_rd_sub;
   logic                                              enc_ref_dec;
   logic                                              enc_ref_dec_bank;
-  logic                                              enc_abort_next;
   logic                                              enc_frame_sent;  // to the statistics
   logic         [      ENTRY_W-1:0]                  enc_frame_entry;
 
@@ -683,8 +682,6 @@ module btn_top
   // TRX encodes stream 1, so its frame events and releases come from the
   // encoder. RX2 has no encoder and its encoder ports stay idle.
   if (BUILD == BUILD_TRX) begin : g_enc
-    assign enc_abort_next = abort_next[NUM_STREAMS-1];
-
     btn_enc #(
         .Z(Z),
         .NUM_CODES(NUM_CODES)
@@ -706,7 +703,7 @@ module btn_top
         .i_map(map_active[NUM_STREAMS-1]),
         .i_code_cfg(code_cfg),
         .i_abort(abort[NUM_STREAMS-1]),
-        .i_abort_next(enc_abort_next),
+        .i_abort_next(abort_next[NUM_STREAMS-1]),
         .o_in_frame(in_frame[NUM_STREAMS-1]),
         .o_frame_end(frame_end[NUM_STREAMS-1]),
         .o_ref_inc(ref_inc[NUM_STREAMS-1]),
@@ -727,7 +724,6 @@ module btn_top
         .i_enc_rd_sub(enc_rd_sub)
     );
   end else begin : g_no_enc
-    assign enc_abort_next   = 1'b0;
     assign enc_rd_en        = 1'b0;
     assign enc_rd_bank      = 1'b0;
     assign enc_rd_code      = '0;
