@@ -50,6 +50,7 @@ module btn_stat_rmw #(
   logic                            d_bank_r;
   logic  [  ADDR_W-1:0]            d_addr_r;
   word_t                           d_word_r;
+  logic                            a_keep;
   logic                            b_keep;
   logic                            c_keep;
   logic                            forward_c;
