@@ -234,28 +234,42 @@ module btn_disp
   // CORE SLOT COUNTS
   // A slot counts for its stream from the decision until o_slot_free rises
   // again after the unload.
-  logic [NUM_STREAMS-1:0][CORE_CNT_W-1:0] core_used;
-  logic [ CORE_CNT_W-1:0]                 core_free;
-  logic [ CORE_CNT_W-1:0]                 core_unparked;
-  logic [NUM_STREAMS-1:0][CORE_CNT_W-1:0] core_used_r;
-  logic [ CORE_CNT_W-1:0]                 core_free_r;
-  logic [ CORE_CNT_W-1:0]                 core_half_r;
+  // Slots are counted per core first, so the sums over the cores stay short
+  // adder chains.
+  localparam int PER_CORE_W = $clog2(SLOTS + 1);
+
+  logic [  NUM_CORES-1:0][      SLOTS-1:0]                 slot_held;
+  logic [  NUM_CORES-1:0][NUM_STREAMS-1:0][PER_CORE_W-1:0] per_core_used;
+  logic [  NUM_CORES-1:0][ PER_CORE_W-1:0]                 per_core_free;
+  logic [NUM_STREAMS-1:0][ CORE_CNT_W-1:0]                 core_used;
+  logic [ CORE_CNT_W-1:0]                                  core_free;
+  logic [ CORE_CNT_W-1:0]                                  core_unparked;
+  logic [NUM_STREAMS-1:0][ CORE_CNT_W-1:0]                 core_used_r;
+  logic [ CORE_CNT_W-1:0]                                  core_free_r;
+  logic [ CORE_CNT_W-1:0]                                  core_half_r;
 
   always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      slot_held[c] = held_r[c] | ~i_slot_free[c];
+      per_core_used[c] = '0;
+      per_core_free[c] = '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        per_core_used[c][slot_stream_r[c][s]] = per_core_used[c][slot_stream_r[c][s]]
+            + PER_CORE_W'(slot_held[c][s]);
+        per_core_free[c] = per_core_free[c] + PER_CORE_W'(slot_open[c][s]);
+      end
+    end
+
     core_used     = '0;
     core_free     = '0;
     core_unparked = '0;
     for (int c = 0; c < NUM_CORES; c++) begin
-      if (!i_core_park[c]) begin
-        core_unparked = core_unparked + CORE_CNT_W'(SLOTS);
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        core_used[stream] = core_used[stream] + CORE_CNT_W'(per_core_used[c][stream]);
       end
-      for (int s = 0; s < SLOTS; s++) begin
-        if (slot_open[c][s] && !i_core_park[c]) begin
-          core_free = core_free + 1'b1;
-        end
-        if (held_r[c][s] || !i_slot_free[c][s]) begin
-          core_used[slot_stream_r[c][s]] = core_used[slot_stream_r[c][s]] + 1'b1;
-        end
+      if (!i_core_park[c]) begin
+        core_free     = core_free + CORE_CNT_W'(per_core_free[c]);
+        core_unparked = core_unparked + CORE_CNT_W'(SLOTS);
       end
     end
   end
