@@ -283,10 +283,13 @@ def draw(args):
     rows = read_table(table)
     taken = {(row["file"], row["old"]) for row in rows}
     ci_units = set(filter(None, args.ci.split(",")))
+    only_units = set(filter(None, args.units.split(",")))
     pools = {"control": [], "data": []}
     found = {}
     for path in rtl_files(ROOT):
         rel = path.relative_to(ROOT).as_posix()
+        if only_units and unit_of(rel) not in only_units:
+            continue
         for number, code, kind, operator, new in candidates(path):
             if (rel, code) in taken:
                 continue
@@ -753,6 +756,8 @@ def main():
     p_draw.add_argument("--count", type=int, default=30)
     p_draw.add_argument("--seed", required=True)
     p_draw.add_argument("--ci", default="", help="units whose own tests pass, comma separated")
+    p_draw.add_argument("--units", default="",
+                        help="draw only from these units, comma separated (units added later)")
     p_draw.add_argument("--kind", choices=("control", "data"),
                         help="draw only this kind, to replace a row of that kind")
 
