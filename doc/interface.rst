@@ -574,7 +574,8 @@ writing. A bank is active while a valid entry of an active map, or of a shadow
 map whose commit is pending, names it. A bank is referenced while a frame that
 took it at header acceptance has not yet been written to the reorder buffer.
 The reference is released two cycles after the frame's last unload beat is
-written.
+written. An encoder frame holds its bank until the cycle after its last coded
+beat is accepted.
 The data path reads only banks that are not open, and firmware writes only the
 open bank, so a code never changes under a frame.
 
