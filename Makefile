@@ -85,6 +85,10 @@ elab-%:
 # last one read.
 include dv/mutants/mutants.mk
 
+# FORMAL
+# The SymbiYosys proofs stay outside ci until every unit runs at the top level.
+include dv/formal/formal.mk
+
 # TEST
 # The unit and top-level suites bring their own rules. Their outputs go under
 # BUILD_DIR, and a suite whose rules are missing fails the target.

@@ -1,0 +1,22 @@
+FORMAL_MK := $(abspath $(lastword $(MAKEFILE_LIST)))
+FORMAL_DIR := $(dir $(FORMAL_MK))
+FORMAL_BUILD = $(abspath $(BUILD_DIR))/formal
+SBY ?= sby
+
+# Each run is a .sby file in this folder, with its task after an underscore.
+# A run that exceeds FORMAL_TIMEOUT seconds is killed and fails the target.
+FORMAL_RUNS := rob_trx rob_rx2 disp_trx disp_rx2 ctab core
+FORMAL_TIMEOUT ?= 600
+
+formal_file = $(word 1,$(subst _, ,$*))
+formal_task = $(word 2,$(subst _, ,$*))
+
+.PHONY: formal
+
+formal: $(addprefix formal-,$(FORMAL_RUNS))
+	@echo "formal: $(words $(FORMAL_RUNS)) proofs passed"
+
+formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	cd $(FORMAL_DIR) && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
+	  $(SBY) -f -d $(FORMAL_BUILD)/$* $(formal_file).sby $(formal_task)
