@@ -21,9 +21,9 @@ module btn_disp_formal
     // FREE CODE TABLE, ROB AND CORES
     input code_cfg_t [NUM_BANKS-1:0][MAX_CODES-1:0] i_code_cfg,
     input logic                                     i_rob_alloc_ready,
-    input logic      [TAG_W-1:0]                    i_rob_alloc_tag,
+    input logic      [    TAG_W-1:0]                i_rob_alloc_tag,
     input logic      [NUM_CORES-1:0]                i_core_park,
-    input logic      [NUM_CORES-1:0][SLOTS-1:0]     i_slot_free
+    input logic      [NUM_CORES-1:0][    SLOTS-1:0] i_slot_free
 );
 
   localparam int SEQ_W = ENTRY_W;
@@ -88,14 +88,14 @@ module btn_disp_formal
   end
 
   // DEVICE UNDER PROOF
-  logic                                              rob_alloc;
-  rob_alloc_t                                        rob_alloc_info;
-  logic                                              row_rd_en;
-  logic                                              row_rd_bank;
-  logic        [     CODE_W-1:0]                     row_rd_code;
-  logic        [NUM_CORES-1:0]                       load_valid;
-  logic        [              1:0]                   load_beat;
-  core_frame_t                                       load_frame;
+  logic                        rob_alloc;
+  rob_alloc_t                  rob_alloc_info;
+  logic                        row_rd_en;
+  logic                        row_rd_bank;
+  logic        [   CODE_W-1:0] row_rd_code;
+  logic        [NUM_CORES-1:0] load_valid;
+  logic        [          1:0] load_beat;
+  core_frame_t                 load_frame;
 
   btn_disp #(
       .Z(Z),
@@ -139,14 +139,14 @@ module btn_disp_formal
 
   // RECORD OF POPPED AND DECIDED FRAMES
   // The dispatcher stages one frame, so one record per stream covers it.
-  logic [NUM_STREAMS-1:0]              staged_r;
-  logic [NUM_STREAMS-1:0]              staged_bank_r;
-  logic [NUM_STREAMS-1:0][CODE_W-1:0]  staged_code_r;
-  logic [TRACK-1:0]                    decided_r;  // bit k: decided k + 1 cycles ago
-  logic [TRACK-1:0]                    decided_bank_r;
-  logic [TRACK-1:0][CODE_W-1:0]        decided_code_r;
-  logic [TRACK-1:0][TAG_W-1:0]         decided_tag_r;
-  logic                                alloc_stream;
+  logic [NUM_STREAMS-1:0]             staged_r;
+  logic [NUM_STREAMS-1:0]             staged_bank_r;
+  logic [NUM_STREAMS-1:0][CODE_W-1:0] staged_code_r;
+  logic [      TRACK-1:0]             decided_r;  // bit k: decided k + 1 cycles ago
+  logic [      TRACK-1:0]             decided_bank_r;
+  logic [      TRACK-1:0][CODE_W-1:0] decided_code_r;
+  logic [      TRACK-1:0][ TAG_W-1:0] decided_tag_r;
+  logic                               alloc_stream;
 
   assign alloc_stream = rob_alloc_info.stream;
 

@@ -11,15 +11,15 @@ module btn_rob_formal
     input logic i_rst_n,
 
     // FREE DISPATCHER
-    input logic                       i_alloc_req,
-    input logic                       i_alloc_stream,
-    input logic                       i_alloc_bank,
-    input logic                       i_alloc_len_err,
-    input logic [FLIP_W-1:0]          i_alloc_bits,
+    input logic              i_alloc_req,
+    input logic              i_alloc_stream,
+    input logic              i_alloc_bank,
+    input logic              i_alloc_len_err,
+    input logic [FLIP_W-1:0] i_alloc_bits,
 
     // FREE CORES
     input logic         [NUM_CORES-1:0]                      i_done,
-    input logic         [NUM_CORES-1:0][TAG_W-1:0]           i_pick,
+    input logic         [NUM_CORES-1:0][          TAG_W-1:0] i_pick,
     input logic         [NUM_CORES-1:0][COLS_PER_BEAT*Z-1:0] i_unload_data,
     input core_status_t [NUM_CORES-1:0]                      i_unload_status,
 
@@ -43,21 +43,21 @@ module btn_rob_formal
   end
 
   // DEVICE UNDER PROOF
-  logic                                   alloc_ready;
-  logic           [        TAG_W-1:0]     alloc_tag;
-  logic                                   alloc;
-  rob_alloc_t                             alloc_info;
-  logic           [    NUM_CORES-1:0]     unload_start;
-  logic           [    NUM_CORES-1:0]     unload_valid;
-  logic           [    NUM_CORES-1:0][1:0] unload_beat;
-  core_status_t   [    NUM_CORES-1:0]     unload_status;
-  logic                                   ref_dec;
-  logic                                   ref_bank;
-  logic                                   out_tvalid;
-  logic           [       BEAT_W-1:0]     out_tdata;
-  logic           [     BEAT_W/8-1:0]     out_tkeep;
-  logic                                   out_tlast;
-  egress_status_t                         out_tuser;
+  logic                                alloc_ready;
+  logic           [    TAG_W-1:0]      alloc_tag;
+  logic                                alloc;
+  rob_alloc_t                          alloc_info;
+  logic           [NUM_CORES-1:0]      unload_start;
+  logic           [NUM_CORES-1:0]      unload_valid;
+  logic           [NUM_CORES-1:0][1:0] unload_beat;
+  core_status_t   [NUM_CORES-1:0]      unload_status;
+  logic                                ref_dec;
+  logic                                ref_bank;
+  logic                                out_tvalid;
+  logic           [   BEAT_W-1:0]      out_tdata;
+  logic           [ BEAT_W/8-1:0]      out_tkeep;
+  logic                                out_tlast;
+  egress_status_t                      out_tuser;
 
   btn_rob #(
       .Z(Z),
@@ -113,15 +113,15 @@ module btn_rob_formal
   end
 
   // FRAMES HANDED TO THE CORES
-  logic [DEPTH-1:0] pending_r;  // allocated, no unload started
-  logic [DEPTH-1:0] bank_r;
+  logic [    DEPTH-1:0]            pending_r;  // allocated, no unload started
+  logic [    DEPTH-1:0]            bank_r;
 
   // CORES
   // A started core returns one pending frame of the environment's choice, as
   // three beats from the third cycle after the start.
-  logic [NUM_CORES-1:0][2:0]       unload_step_r;
+  logic [NUM_CORES-1:0][      2:0] unload_step_r;
   logic [NUM_CORES-1:0][TAG_W-1:0] unload_tag_r;
-  logic [DEPTH-1:0]                picked;
+  logic [    DEPTH-1:0]            picked;
 
   always_comb begin
     picked = '0;
@@ -227,18 +227,18 @@ module btn_rob_formal
   // GHOST RECORD PER ENTRY
   localparam int IDX_W = $clog2(DEPTH);
 
-  logic [DEPTH-1:0]            ghost_use_r;
-  logic [DEPTH-1:0]            ghost_done_r;
-  logic [DEPTH-1:0]            ghost_chosen_r;
-  logic [DEPTH-1:0]            ghost_stream_r;
-  logic [DEPTH-1:0][SEQ_W-1:0] ghost_seq_r;
+  logic [      DEPTH-1:0]            ghost_use_r;
+  logic [      DEPTH-1:0]            ghost_done_r;
+  logic [      DEPTH-1:0]            ghost_chosen_r;
+  logic [      DEPTH-1:0]            ghost_stream_r;
+  logic [      DEPTH-1:0][SEQ_W-1:0] ghost_seq_r;
   logic [NUM_STREAMS-1:0][SEQ_W-1:0] seq_chosen_r;
-  logic [IDX_W-1:0]            alloc_index;
-  logic [IDX_W-1:0]            complete_index;
-  logic [IDX_W-1:0]            pick_index;
-  logic [IDX_W-1:0]            free_index;
-  logic                        choose;
-  logic                        entry_free;
+  logic [      IDX_W-1:0]            alloc_index;
+  logic [      IDX_W-1:0]            complete_index;
+  logic [      IDX_W-1:0]            pick_index;
+  logic [      IDX_W-1:0]            free_index;
+  logic                              choose;
+  logic                              entry_free;
 
   assign alloc_index    = alloc_tag[IDX_W-1:0];
   assign complete_index = complete_tag[IDX_W-1:0];
@@ -290,9 +290,9 @@ module btn_rob_formal
 
   // frames on their way out, from the read sequence to the egress word
   localparam int STAGES = 4;
-  logic [STAGES-1:0]                  stage_valid;
-  logic [STAGES-1:0][TAG_W-1:0]       stage_entry;
-  egress_status_t [STAGES-1:0]        stage_user;
+  logic           [STAGES-1:0]            stage_valid;
+  logic           [STAGES-1:0][TAG_W-1:0] stage_entry;
+  egress_status_t [STAGES-1:0]            stage_user;
   localparam int ENTRY_LSB = TAG_W;  // above the buffer number
   localparam int USER_LSB = 2 * TAG_W;
 

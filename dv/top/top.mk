@@ -42,8 +42,10 @@ TOPTB_LONG16_TESTS ?= park_toggle_long reset_busy_long
 # Random initial state (2) is the rule, and 0 (all zero) is for diagnosis only
 TOPTB_INIT ?= 2
 
+TOPTB_SVA := $(addprefix $(TOPTB_ROOT)/dv/formal/,btn_top_sva.sv btn_ctab_sva.sv btn_core_sva.sv \
+  btn_sva_bind.sv)
 TOPTB_SOURCES := $(wildcard $(TOPTB_ROOT)/rtl/*.sv) $(wildcard $(TOPTB_ROOT)/rtl/*.f) \
-  $(TOPTB_ROOT)/dv/top/btn_tb_pkg.sv $(TOPTB_ROOT)/dv/top/btn_top_tb.sv
+  $(TOPTB_ROOT)/dv/top/btn_tb_pkg.sv $(TOPTB_ROOT)/dv/top/btn_top_tb.sv $(TOPTB_SVA)
 TOPTB_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --top-module btn_top_tb \
   -j $(TOPTB_JOBS)
@@ -69,7 +71,7 @@ $(TOPTB_OUT)/%/obj/btn_top_tb: $(TOPTB_SOURCES)
 	mkdir -p $(TOPTB_OUT)/$*
 	cd $(TOPTB_ROOT) && $(VERILATOR) $(TOPTB_FLAGS) -GZ=$(toptb_z) \
 	  -GNUM_CORES=$(toptb_cores) $(if $(filter rx2,$(toptb_build)),-DTB_RX2) \
-	  -F rtl/btn_$(toptb_build).f dv/top/btn_tb_pkg.sv dv/top/btn_top_tb.sv \
+	  -F rtl/btn_$(toptb_build).f dv/top/btn_tb_pkg.sv dv/top/btn_top_tb.sv $(TOPTB_SVA) \
 	  --Mdir $(TOPTB_OUT)/$*/obj -o btn_top_tb > $(TOPTB_OUT)/$*/build.log 2>&1 || \
 	  (tail -40 $(TOPTB_OUT)/$*/build.log; exit 1)
 

@@ -1,0 +1,52 @@
+bind btn_top btn_top_sva #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_CORES(NUM_CORES)
+) u_top_sva (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_ref_inc(ref_inc),
+    .i_ref_inc_bank(ref_inc_bank),
+    .i_llr_tuser(i_llr_tuser),
+    .i_rob_alloc(rob_alloc),
+    .i_rob_alloc_info(rob_alloc_info),
+    .i_rob_alloc_tag(rob_alloc_tag),
+    .i_row_rd_en(row_rd_en),
+    .i_row_rd_bank(row_rd_bank),
+    .i_unload_valid(unload_valid),
+    .i_unload_beat(unload_beat),
+    .i_unload_status(unload_status),
+    .i_ref_dec(ref_dec),
+    .i_ref_dec_bank(ref_dec_bank),
+    .i_out_tvalid(o_out_tvalid),
+    .i_out_tready(i_out_tready),
+    .i_out_tlast(o_out_tlast),
+    .i_out_tuser(o_out_tuser)
+);
+
+bind btn_ctab btn_ctab_sva u_ctab_sva (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_map_shadow(i_map_shadow),
+    .i_map_active(o_map_active),
+    .i_commit_pending(o_commit_pending),
+    .i_commit_landed(o_commit_landed),
+    .i_in_frame(i_in_frame),
+    .i_frame_end(i_frame_end),
+    .i_ref_inc(i_ref_inc),
+    .i_ref_inc_bank(i_ref_inc_bank),
+    .i_ref_dec(i_ref_dec),
+    .i_ref_dec_bank(i_ref_dec_bank),
+    .i_bank_write({g_bank[1].u_bank.i_reg_wr_en, g_bank[0].u_bank.i_reg_wr_en})
+);
+
+bind btn_core btn_core_sva #(
+    .SLOTS(SLOTS)
+) u_core_sva (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_load_valid(i_load_valid),
+    .i_load_slot(i_load_slot),
+    .i_load_beat(i_load_beat),
+    .i_load_frame(i_load_frame),
+    .i_state(state_r)
+);

@@ -1,0 +1,19 @@
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS btn_pkg.sv btn_ram_1r1w.sv btn_ram_1p.sv btn_ctab_bank.sv btn_ctab_commit.sv btn_ctab.sv btn_ctab_formal.sv --top btn_ctab_formal
+prep -top btn_ctab_formal
+
+[files]
+../../rtl/btn_pkg.sv
+../../rtl/btn_ram_1r1w.sv
+../../rtl/btn_ram_1p.sv
+../../rtl/btn_ctab_bank.sv
+../../rtl/btn_ctab_commit.sv
+../../rtl/btn_ctab.sv
+btn_ctab_formal.sv
