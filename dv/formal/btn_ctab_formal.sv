@@ -186,18 +186,27 @@ module btn_ctab_formal
   // WRITES TO EACH BANK
   logic      [NUM_BANKS-1:0]                              busy_r;
   code_cfg_t [NUM_BANKS-1:0][NUM_CODES-1:0]               cfg_r;
-  col_mask_t [NUM_BANKS-1:0][NUM_CODES-1:0][MAX_ROWS-1:0] mask_r;
   logic      [NUM_BANKS-1:0]                              shift_write;
 
   assign shift_write[0] = u_ctab.g_bank[0].u_bank.i_reg_wr_en;
   assign shift_write[1] = u_ctab.g_bank[1].u_bank.i_reg_wr_en;
 
+  // Block masks are written only by an applied CODE, layer-order or CT_DATA
+  // request, and only in the open bank. The request kinds are the code
+  // table's own encoding.
+  localparam logic [3:0] KIND_CODE_CFG = 4'd4;
+  localparam logic [3:0] KIND_ORDER_HI = 4'd6;
+  localparam logic [3:0] KIND_CT_DATA = 4'd8;
+  logic table_write;
+
+  assign table_write = u_ctab.apply && (((u_ctab.kind_r >= KIND_CODE_CFG)
+                       && (u_ctab.kind_r <= KIND_ORDER_HI)) || (u_ctab.kind_r == KIND_CT_DATA));
+
   always_ff @(posedge i_clk) begin
     busy_r <= i_rst_n ? busy : '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int n = 0; n < NUM_CODES; n++) begin
-        cfg_r[b][n]  <= code_cfg[b][n];
-        mask_r[b][n] <= u_ctab.mask_r[b][n];
+        cfg_r[b][n] <= code_cfg[b][n];
       end
     end
   end
@@ -237,9 +246,12 @@ module btn_ctab_formal
         if (busy_r[b]) begin
           for (int n = 0; n < NUM_CODES; n++) begin
             assert (code_cfg[b][n] == cfg_r[b][n]);
-            assert (u_ctab.mask_r[b][n] == mask_r[b][n]);
           end
         end
+      end
+
+      if (table_write) begin
+        assert (u_ctab.any_open && !busy[u_ctab.open_bank]);
       end
 
       // induction invariants

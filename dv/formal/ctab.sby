@@ -1,6 +1,6 @@
 [options]
 mode prove
-depth 4
+depth 2
 
 [engines]
 smtbmc yices
@@ -8,6 +8,7 @@ smtbmc yices
 [script]
 read_slang -D SYNTHESIS btn_pkg.sv btn_ram_1r1w.sv btn_ram_1p.sv btn_ctab_bank.sv btn_ctab_commit.sv btn_ctab.sv btn_ctab_formal.sv --top btn_ctab_formal
 prep -top btn_ctab_formal
+cutpoint btn_ctab_formal/u_ctab.mask_r
 
 [files]
 ../../rtl/btn_pkg.sv

@@ -55,7 +55,12 @@ make elab        # Yosys: no latch, loop, undriven or multiply driven net
 make model       # accuracy of the fixed-point model (outside CI)
 make mutants     # the 30 planted faults of dv/mutants/table.csv
 make synth       # core and top timing at Z = 64 (outside CI, hours)
+make formal      # SymbiYosys proofs at Z = 4 (outside CI)
 ```
+
+`make formal` stays outside `make ci` until every unit runs at the top
+level. The proofs and what each leaves out are in
+[doc/formal.rst](doc/formal.rst).
 
 `.ci/run` installs the Python packages into a virtual environment under
 `build/` and runs `make ci`. Verilator 5.052, slang, Yosys with `read_slang`
@@ -95,8 +100,9 @@ Features not built yet:
 - RX2 weighted round robin with per-stream reserves of buffer slots, core
   slots and ROB entries. Dispatch alternates between the streams, and one
   stream can take all 16 buffer slots.
-- Formal proofs, coverage and layout (`make formal`, `make coverage`,
-  `make pnr`).
+- Coverage and layout (`make coverage`, `make pnr`). The formal proofs
+  cover the ROB, dispatcher, code table and core on their own, not the
+  ingress or the LLR buffer.
 
 Measurements not made or missed:
 
