@@ -117,7 +117,7 @@ the slot's iteration and layer counters.
 Parts left out
 --------------
 
-- The ROB proof runs with 2 entries instead of 72, two cores and unload
+- The ROB proof runs with 3 entries instead of 72, two cores and unload
   beats exactly three cycles after the start, as the core built here sends
   them. Result data and the status fields other than the tag are free.
 - The ingress and the LLR buffer are not proven. That a frame enters its
