@@ -94,18 +94,24 @@ Results
 
 Every proof is unbounded. The dispatcher proofs use abc pdr, and the others
 use k-induction with yices, where the depth is the induction length.
-Runtimes were measured on a shared, heavily loaded machine.
+Runtimes are from one run of ``make formal`` (212 s in all) on a shared,
+heavily loaded machine.
 
 ============  =========  =====  ===========  =====  ======  ========
 Run           Unit       Build  Engine       Depth  Result  Runtime
 ============  =========  =====  ===========  =====  ======  ========
-rob_trx       btn_rob    TRX    k-induction  12     pass    13 s
-rob_rx2       btn_rob    RX2    k-induction  12     pass    16 s
-disp_trx      btn_disp   TRX    pdr          --     pass    10 s
-disp_rx2      btn_disp   RX2    pdr          --     pass    10 s
-ctab          btn_ctab   both   k-induction  2      pass    64 s
-core          btn_core   both   k-induction  6      pass    91 s
+rob_trx       btn_rob    TRX    k-induction  12     pass    10 s
+rob_rx2       btn_rob    RX2    k-induction  12     pass    20 s
+disp_trx      btn_disp   TRX    pdr          --     pass    6 s
+disp_rx2      btn_disp   RX2    pdr          --     pass    9 s
+ctab          btn_ctab   both   k-induction  2      pass    74 s
+core          btn_core   both   k-induction  6      pass    71 s
 ============  =========  =====  ===========  =====  ======  ========
+
+Each proof was also checked for reachability by turning one assertion
+around in a bounded run: a table write in ``ctab`` (6 cycles), the second
+egress frame of stream 1 in ``rob``, a ROB allocation in ``disp`` and a slot
+done after two iterations in ``core`` are all reached.
 
 Helper invariants are assertions in the same wrappers, so they are proven
 together with the properties. The ROB proof ties every entry to a record of
@@ -117,9 +123,11 @@ the slot's iteration and layer counters.
 Parts left out
 --------------
 
-- The ROB proof runs with 3 entries instead of 72, two cores and unload
+- The ROB proof runs with 2 entries instead of 72, two cores and unload
   beats exactly three cycles after the start, as the core built here sends
-  them. Result data and the status fields other than the tag are free.
+  them. With 3 entries (``-GDEPTH=3``) both builds also passed, in 40 s for
+  TRX and 131 s for RX2, but on a loaded machine RX2 took over ten minutes,
+  so the target keeps 2 entries. Result data and the status fields other than the tag are free.
 - The ingress and the LLR buffer are not proven. That a frame enters its
   stream's arrival FIFO in header acceptance order, and that the FIFO head
   holds until popped, is assumed by ``disp`` and checked only by the
