@@ -634,6 +634,12 @@ first beat is accepted after the landing cycle uses the new map. The port of
 the TRX transmit stream (stream 1) is the encoder input, under the same
 rules.
 
+A pending commit therefore lands in the cycle of its stream's next frame
+boundary and never later. With the source sending full-length frames back to
+back, a frame time is 5 cycles on the TRX LLR port and the encoder input
+(at rate 9/10), and 10 cycles on an RX2 port, so a commit requested during a
+frame lands within that frame time.
+
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
 
