@@ -415,7 +415,9 @@ in the cycle its last egress beat is accepted. An encoded frame of the TRX
 transmit stream counts in FRAMES in the cycle its last coded beat is accepted,
 and its other counters stay 0. The backpressure cycles of a frame are added
 in the cycle its last input beat is accepted (or its frame is closed by an
-abort), so cycles of a frame that never ends are never counted. Frames
+abort), so cycles of a frame that never ends are never counted. A stall in
+the cycle in which an abort closes a frame counts against the next frame,
+because a beat offered in that cycle is that frame's first beat. Frames
 dropped for a bad header count backpressure too, against their TUSER entry.
 Reset clears every count.
 
@@ -431,7 +433,9 @@ The windowed mean iteration count is kept for each stream that has an egress
 adds its iterations to a sum, and after N = 2^WIN_CFG.LOG2N frames WIN_MEAN
 takes MEAN = floor(256 x sum / N) (iterations with eight fraction bits), its
 WINDOWS count increments, IRQ_STATUS.WIN of the stream is set, and the sum
-and frame count restart from 0. A write to WIN_CFG restarts both windows.
+and frame count restart from 0. A write to WIN_CFG restarts both windows
+(sum and frame count) and keeps MEAN and WINDOWS. A frame delivered in the
+cycle of the write still counts in the old window.
 
 Register map
 ------------
