@@ -503,22 +503,15 @@ module btn_csr
   assign wr_entry      = addr_r[MCS_ENTRY_LSB+:ENTRY_W];
 
   // CONTROL AND SHADOW MAPS
-  logic [NUM_STREAMS-1:0] abort_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctrl_et_r    <= 1'b0;
       irq_enable_r <= '0;
       park_r       <= '0;
       shadow_r     <= '0;
-      abort_r      <= '0;
     end else begin
-      abort_r <= '0;
       if (wr_ctrl) begin
         ctrl_et_r <= wdata_r[0];
-      end
-      if (wr_abort) begin
-        abort_r <= wdata_r[NUM_STREAMS-1:0];
       end
       if (wr_irq_enable) begin
         irq_enable_r <= wdata_r[IRQ_W-1:0];
@@ -533,7 +526,9 @@ module btn_csr
   end
 
   assign o_early_term = ctrl_et_r;
-  assign o_abort      = abort_r;
+  // The abort closes the frame in the write's own cycle, while the ingress
+  // holds TREADY low on the look-ahead above.
+  assign o_abort      = wr_abort ? wdata_r[NUM_STREAMS-1:0] : '0;
   assign o_core_park  = park_r;
   assign o_map_shadow = shadow_r;
 

@@ -142,6 +142,7 @@ module btn_csr_tb;
     int waits = 0;
     bit snap_seen;
     logic [NUM_STREAMS-1:0] next_seen;
+    logic [NUM_STREAMS-1:0] abort_seen;
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = write;
@@ -157,7 +158,8 @@ module btn_csr_tb;
       @(negedge clk);
       waits++;
     end
-    snap_seen = stat_snapshot;
+    snap_seen  = stat_snapshot;
+    abort_seen = abort;
     if (win_pulse >= 0) win_done[win_pulse] = 1'b1;
     $fdisplay(log_fd, "%s %h %h %h %0d %0d %0d %0d %0d", write ? "W" : "R", addr,
               write ? data : prdata, pslverr, waits, snap_seen, next_seen, snapshots, restarts);
@@ -166,7 +168,7 @@ module btn_csr_tb;
     psel     = 1'b0;
     penable  = 1'b0;
     $fdisplay(log_fd, "O %h %h %h %h %h %h %h %0d %0d", gov_cfg[0], gov_cfg[1], disp_cfg,
-              win_log2n, core_park, early_term, irq, win_restart, abort);
+              win_log2n, core_park, early_term, irq, win_restart, abort_seen);
   endtask
 
   initial begin
