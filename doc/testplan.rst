@@ -32,6 +32,22 @@ folder, and the bench reads them at time 0.
   iteration, and the cut is itself an error while no governor is built.
 - A watchdog fails the test when the cycle limit is reached, and every wait
   in the script has its own limit.
+- In TRX the encoder source drives the encoder input from its own file of
+  beats, and the coded sink drives its TREADY from a second fixed-seed
+  generator or holds it. The coded scoreboard compares every coded beat with
+  the model's encoder output for the frame: the transmitted bits under TKEEP,
+  TKEEP, TLAST and TUSER ({len_err, stream, entry}). The generator applies the
+  length-error rules to the information bits before it encodes them.
+- The statistics monitor keeps its own copy of every counter. A port counts
+  the cycles with TVALID high and TREADY low and adds them to the entry of
+  its frame when the frame's TLAST is accepted or an ING_ABORT write closes
+  it. Delivered frames are counted from the egress TUSER (which the
+  scoreboard has checked against the model) and encoded frames from the coded
+  TUSER. At a STAT_SNAP write the monitor copies its counts in the access
+  cycle, after the events of that cycle, and a later check reads every STAT
+  register against that copy. The monitor also keeps the windowed mean of
+  each stream and checks every WIN_MEAN read against the value of the cycle
+  before its access cycle.
 - Latency is taken per frame from the cycle the last LLR is accepted to the
   cycle the last egress beat is accepted. Throughput is the number of cycles
   TREADY is low between the first and the last TLAST on a port.
@@ -43,9 +59,11 @@ Checks that hold in every test:
 - No LLR beat, egress beat or APB access completes at a clock edge in reset,
   the first reset edge included.
 - The egress holds TVALID, TDATA, TKEEP, TLAST and TUSER while TREADY is low.
-- APB accesses to registers outside the code table complete with no wait
-  state.
-- The TRX encoder ports stay idle (TREADY and TVALID low).
+- APB accesses to registers outside the code table and the STAT counters
+  complete with no wait state.
+- In TRX the encoder TREADY and the coded TVALID are low during reset, no
+  encoder or coded beat completes at a clock edge in reset, and the coded
+  output holds its data, TKEEP, TLAST and TUSER while TREADY is low.
 
 Every run starts from random initial state (``--x-initial unique``,
 ``--x-assign unique``, ``+verilator+rand+reset+2``) with assertions on, on a
@@ -53,9 +71,10 @@ seed derived from the test name, the build and Z. The core count is left out
 of the seed, so a build with fewer cores runs the same stimulus.
 
 We take the first cycle after reset to be the cycle that ends at the first
-clock edge with reset released. An LLR beat offered through reset must be
-accepted at that edge. An APB access whose setup phase is in that cycle must
-complete with no wait state on a register outside the code table.
+clock edge with reset released. An LLR or encoder beat offered through reset
+must be accepted at that edge. An APB access whose setup phase is in that
+cycle, or in the last reset cycle, must complete with no wait state on a
+register outside the code table and the STAT counters.
 
 Tests
 -----
@@ -64,13 +83,14 @@ Tests
 Test                Stimulus and checks
 ==================  ===========================================================
 regs                Reset values, read and write, every PSLVERR case of the
-                    register map that can be reached without traffic, CT_DATA
+                    code table and the MCS maps that can be reached without
+                    traffic, unmapped addresses of the new map, CT_DATA
                     and CODE readback, ROWS clearing a code, COMMIT_STS fields
                     (open, active, referenced during a paused frame), a commit
                     closing the open bank, CT_WSEL of a bank that is still
                     referenced after its commit landed, IRQ_STATUS W1C and the
-                    interrupt output, immediate commits of the TRX transmit
-                    stream.
+                    interrupt output, an immediate commit of the TRX transmit
+                    stream while its encoder input is idle.
 rates               All four rates of family a, 16 entries with shortening,
                     puncturing and MAX_ITER 1 to 8, AWGN frames with early
                     termination, random egress backpressure.
@@ -101,6 +121,73 @@ reset_first         Reset while the egress streams at full rate, a CTRL write
 reset_first_setup   As reset_first, but each APB setup phase is placed in the
                     last reset cycle, so the access phase is the first cycle
                     after reset and must end there with no wait state.
+regs_all            Every register outside the code table: reset value, a
+                    random legal value written and read back, out-of-range
+                    fields and reserved bits refused with the old value kept,
+                    a write with PSTRB 0x7 refused, writes to read-only
+                    registers refused, STAT_SNAP reading 0, STAT counters
+                    reading 0 before the first snapshot, unmapped STAT words.
+                    After a reset, an access in the first cycle and every
+                    register back at its reset value.
+hdr_wait            Pairs of a bad-header frame and a good frame, released one
+                    pair at a time with the egress held until a first beat has
+                    waited 400 cycles. That beat must be a bad header, and
+                    HDR_DROP must not count it while it waits.
+enc_rates           TRX only, as are all enc tests. The 16 entries of rates on
+                    the encoder input, two frames each, and an all-zero and
+                    all-one frame, with 70% coded output ready.
+enc_hdr             Stream bit 0, invalid entry and unconfigured code between
+                    good frames, one with a late TLAST. HDR_DROP1, HDR_ERR1
+                    and the interrupt output.
+enc_len             Every length-error kind twice, each followed by a good
+                    frame. LEN_ERR1, LEN_ERR1 cause and the interrupt output.
+enc_abort           An encoder frame stops mid-frame with a stream 1 commit
+                    pending. ING_ABORT bit 1 sends it with len_err and the
+                    missing bits 0, the commit lands and the old bank opens.
+                    An abort of a frame being dropped for its header.
+enc_bp              The coded output ready 25% of the time, three holds of up
+                    to 500 cycles, gaps at the source.
+enc_commit          A commit written in the middle of an encoder frame lands
+                    at its TLAST. With the coded output held, frames are
+                    released one at a time until a first beat has waited 200
+                    cycles, and a commit then must not land before that
+                    frame's TLAST, which keeps the old map.
+enc_wsel            CT_WSEL of bank 0 fails while a held encoder frame
+                    references it, before and after the commit that leaves
+                    the bank inactive, and succeeds once the frame is sent.
+enc_reset           Reset with the encoder idle, in the middle of a frame,
+                    and with coded frames held at the output. An encoder beat
+                    in the first cycle after reset is accepted and its frame
+                    is dropped for its header.
+enc_tput            Rate 9/10 with no shortening and the output ready, 120
+                    frames. Paced at five cycles a frame, the source must
+                    never see TREADY low after the first frame. Back to back,
+                    the coded output must carry a beat every cycle from its
+                    first beat to its last.
+enc_tput_long       The same with 2,000 frames at Z = 64 (not in CI).
+codec_load          Rate 3/4, 240 decoder frames and 480 encoder frames at
+                    once. The LLR port must never hold TREADY low after the
+                    first frame and the coded output must carry a beat every
+                    cycle.
+stat_mixed          Both streams (the encoder in TRX), header and length
+                    errors, egress backpressure with stall bursts, early
+                    termination on then off. Snapshots under traffic and after
+                    it are checked against the monitor, per entry the
+                    iteration bins must sum to FRAMES, and FRAMES of every
+                    entry must match the model's frame count.
+stat_window         With the governor steps disabled, windows of 4 and 8
+                    frames, then 1 and 2, then 4,096. WIN_MEAN must match the
+                    model's iteration counts, reads under traffic must match
+                    the monitor, WIN raises the interrupt, and every counter
+                    but BACKPRESSURE must match the model.
+stat_stall          The egress is held until every port stalls, with a
+                    snapshot in the stall and one just after the release.
+                    Then one-beat frames (S = 16Z at rates 4/5 and 3/4) with
+                    header and length errors are released after a 2,500-cycle
+                    stall, with snapshots during the back-to-back delivery.
+stat_reset          Counts after traffic, then a reset: every count reads 0,
+                    WIN_CFG is back at its reset value and a snapshot of the
+                    new interval reads 0.
 init_states         Power-on reset from 200 random initial states (Verilator
                     seeds 1 to 200) in turn, each followed by reads of the
                     reset values. The test stops at the first failing state.
@@ -227,8 +314,8 @@ Target                 Runs
                        Z = 64, less the known failures. This is the CI target.
 ``toptb-known-fail``   The known failures, listed per build and Z
                        (``TOPTB_TRX16_FAIL`` and so on).
-``toptb-long``         ``throughput_long`` at Z = 64 and the long park and
-                       reset variants at Z = 16.
+``toptb-long``         ``throughput_long`` and ``enc_tput_long`` at Z = 64
+                       and the long park and reset variants at Z = 16.
 ``toptb-run``          ``TOPTB_TESTS`` on one configuration, set by
                        ``TOPTB_CONFIG`` and ``TOPTB_CORES``.
 =====================  ========================================================

@@ -53,6 +53,15 @@ package btn_tb_pkg;
     longint                 cycle;
   endclass
 
+  // EXPECTED CODED FRAMES
+  class tb_cw_expect;
+    int                  index;
+    int                  phase;
+    logic [5:0]          user;
+    int                  bits;
+    logic [MAX_IN_W-1:0] data;  // transmitted bits, first bit in bit 0
+  endclass
+
   // Deterministic xorshift generator, so runs do not depend on the simulator
   class tb_rng;
     int unsigned state;

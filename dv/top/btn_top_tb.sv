@@ -53,8 +53,21 @@ module btn_top_tb;
   logic        pslverr;
   logic        irq;
 
-  logic enc_ready;
-  logic cw_valid;
+  // ENCODER SIGNALS
+  localparam int ENC_W = 16 * Z;
+  localparam int CW_W = 8 * Z;
+  logic             enc_valid = 1'b0;
+  logic             enc_ready;
+  logic [ENC_W-1:0] enc_data = '0;
+  logic [ENC_W/8-1:0] enc_keep = '0;
+  logic             enc_last = 1'b0;
+  logic [4:0]       enc_user = '0;
+  logic             cw_valid;
+  logic             cw_ready = 1'b0;
+  logic [CW_W-1:0]  cw_data;
+  logic [CW_W/8-1:0] cw_keep;
+  logic             cw_last;
+  logic [5:0]       cw_user;
 
   initial begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -106,6 +119,10 @@ module btn_top_tb;
   );
   assign enc_ready = 1'b0;
   assign cw_valid  = 1'b0;
+  assign cw_data   = '0;
+  assign cw_keep   = '0;
+  assign cw_last   = 1'b0;
+  assign cw_user   = '0;
 `else
   btn_trx #(
       .Z        (Z),
@@ -125,18 +142,18 @@ module btn_top_tb;
       .o_out_tkeep  (out_keep),
       .o_out_tlast  (out_last),
       .o_out_tuser  (out_user),
-      .i_enc_tvalid (1'b0),
+      .i_enc_tvalid (enc_valid),
       .o_enc_tready (enc_ready),
-      .i_enc_tdata  ('0),
-      .i_enc_tkeep  ('0),
-      .i_enc_tlast  (1'b0),
-      .i_enc_tuser  ('0),
+      .i_enc_tdata  (enc_data),
+      .i_enc_tkeep  (enc_keep),
+      .i_enc_tlast  (enc_last),
+      .i_enc_tuser  (enc_user),
       .o_cw_tvalid  (cw_valid),
-      .i_cw_tready  (1'b1),
-      .o_cw_tdata   (),
-      .o_cw_tkeep   (),
-      .o_cw_tlast   (),
-      .o_cw_tuser   (),
+      .i_cw_tready  (cw_ready),
+      .o_cw_tdata   (cw_data),
+      .o_cw_tkeep   (cw_keep),
+      .o_cw_tlast   (cw_last),
+      .o_cw_tuser   (cw_user),
       .i_psel       (psel),
       .i_penable    (penable),
       .i_pwrite     (pwrite),
@@ -184,9 +201,13 @@ module btn_top_tb;
   assert property (@(posedge clk) (!rst_n && rst_low_r) |-> (!out_valid && !pready))
   else fail("egress TVALID or PREADY high during reset");
 
-  a_enc_idle :
-  assert property (@(posedge clk) rst_n |-> (!enc_ready && !cw_valid))
-  else fail("encoder port active in a build without an encoder");
+  a_enc_quiet :
+  assert property (@(posedge clk) (!rst_n && rst_low_r) |-> (!enc_ready && !cw_valid))
+  else fail("encoder TREADY or coded TVALID high during reset");
+
+  a_no_enc_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !(enc_valid && enc_ready) && !(cw_valid && cw_ready))
+  else fail("encoder beat transferred at a clock edge in reset");
 
   // A handshake at any clock edge in reset, the first one included, is a transfer in reset
   a_no_egress_in_reset :
@@ -446,7 +467,7 @@ module btn_top_tb;
   function automatic bit code_table_address(logic [15:0] addr);
     return addr == REG_CT_WSEL || addr == REG_COMMIT || addr == REG_COMMIT_STS ||
         (addr >= 16'h0200 && addr < 16'h0400) || (addr >= 16'h0500 && addr < 16'h0600) ||
-        addr >= 16'h8000;
+        (addr >= REG_STAT_BASE && addr < 16'h1800) || addr >= 16'h8000;
   endfunction
 
   task automatic apb_transfer(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
@@ -720,6 +741,7 @@ module btn_top_tb;
   endtask
 
   int level = 0;
+  int step_stopped [NUM_PORTS];  // frames released before the held one, per port
   longint stall_mark [NUM_PORTS];
   int park_mask;
   int park_reads = 0;
@@ -820,6 +842,7 @@ module btn_top_tb;
           if (stopped < 0) fail($sformatf("port %0d never held a first beat", a));
           else begin
             $display("FIGURE frames_before_held_beat %0d", stopped - b);
+            step_stopped[a] = stopped - b;
             skip_low[a] = stopped + 1;
             skip_high[a] = c;
             e = 0;
@@ -1005,11 +1028,582 @@ module btn_top_tb;
           gov_present = a[0];
         end
         "NOTE": $display("%s", line.substr(0, line.len() - 2));
-        default: fail($sformatf("unknown command: %s", line));
+        default: begin
+          bit known;
+          codec_command(cmd, line, known);
+          if (!known) fail($sformatf("unknown command: %s", line));
+        end
       endcase
     end
     $fclose(fd);
   endtask
+
+  // ENCODER SOURCE
+  mailbox #(tb_frame) enc_box = new();
+  int enc_released = 0;
+  int enc_done = 0;
+  int enc_loaded = 0;
+  logic enc_fire_r = 1'b0;
+  logic enc_first_fire = 1'b0;
+  logic enc_first_valid = 1'b0;
+  bit enc_first_beat = 1'b0;
+  logic enc_first_wait_r = 1'b0;
+  int enc_skip_low = -1;
+  int enc_skip_high = -2;
+
+  function automatic bit enc_skipped(tb_frame frame);
+    return frame.token >= enc_skip_low && frame.token <= enc_skip_high;
+  endfunction
+
+  task automatic enc_idle();
+    enc_valid = 1'b0;
+    enc_last = 1'b0;
+    enc_first_beat = 1'b0;
+  endtask
+
+  task automatic enc_run();
+    tb_frame frame;
+    forever begin
+      if (enc_box.num() == 0) enc_idle();
+      enc_box.get(frame);
+      while ((frame.phase > phase || enc_released < frame.token) && !enc_skipped(
+          frame
+      )) begin
+        enc_idle();
+        @(negedge clk);
+      end
+      if (frame.phase < phase || enc_skipped(frame)) begin
+        enc_done++;
+        continue;
+      end
+      for (int b = 0; b < frame.beats.size(); b++) begin
+        tb_beat beat = frame.beats[b];
+        repeat (beat.gap) begin
+          enc_idle();
+          @(negedge clk);
+        end
+        if (frame.phase != phase) break;
+        enc_valid = 1'b1;
+        enc_data = beat.data[ENC_W-1:0];
+        enc_keep = beat.keep[ENC_W/8-1:0];
+        enc_last = beat.last;
+        enc_user = beat.user;
+        enc_first_beat = (b == 0);
+        do @(negedge clk); while (!enc_fire_r && frame.phase == phase);
+        if (frame.phase != phase) break;
+      end
+      enc_done++;
+    end
+  endtask
+
+  task automatic load_encoder();
+    int fd;
+    string line;
+    string kind;
+    tb_frame frame = null;
+    fd = $fopen($sformatf("%s/enc.txt", test_dir), "r");
+    if (fd == 0) return;
+    while ($fgets(
+        line, fd
+    )) begin
+      if (line.len() < 2) continue;
+      kind = line.substr(0, 0);
+      if (kind == "F") begin
+        int expect_out;
+        frame = new();
+        void'($sscanf(
+            line,
+            "F %d %d %d %d %d",
+            frame.index,
+            frame.phase,
+            frame.token,
+            frame.stream,
+            expect_out
+        ));
+        frame.expect_out = expect_out[0];
+      end else if (kind == "B") begin
+        tb_beat beat = new();
+        int last;
+        void'($sscanf(line, "B %d %d %h %h %h", beat.gap, last, beat.user, beat.keep, beat.data));
+        beat.last = last[0];
+        frame.beats.push_back(beat);
+      end else if (kind == "E") begin
+        enc_box.put(frame);
+        enc_loaded++;
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // CODED OUTPUT SINK AND SCOREBOARD
+  tb_cw_expect cw_expected          [$];
+  int          cw_checked = 0;
+  int          cw_beat_index = 0;
+  bit          cw_unexpected = 1'b0;
+  int          cw_prob = 100;
+  bit          cw_hold = 1'b0;
+  tb_rng       cw_rng;
+
+  task automatic load_coded();
+    int fd;
+    string line;
+    fd = $fopen($sformatf("%s/cw.txt", test_dir), "r");
+    if (fd == 0) return;
+    while ($fgets(
+        line, fd
+    )) begin
+      tb_cw_expect exp;
+      if (line.len() < 2 || line.substr(0, 0) != "C") continue;
+      exp = new();
+      exp.data = '0;
+      void'($sscanf(line, "C %d %d %h %d %h", exp.index, exp.phase, exp.user, exp.bits, exp.data));
+      cw_expected.push_back(exp);
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic cw_sink_run();
+    forever begin
+      @(negedge clk);
+      cw_ready = !cw_hold && (cw_rng.range(0, 99) < cw_prob);
+    end
+  endtask
+
+  function automatic void drop_old_coded();
+    while (cw_expected.size() > 0 && cw_expected[0].phase < phase) void'(cw_expected.pop_front());
+  endfunction
+
+  function automatic void cw_beat();
+    tb_cw_expect              exp;
+    int                       beats;
+    int                       index;
+    int                       wrong = 0;
+    logic        [CW_W/8-1:0] want_keep;
+    logic        [  CW_W-1:0] want_data;
+
+    if (cw_beat_index == 0) begin
+      drop_old_coded();
+      cw_unexpected = (cw_expected.size() == 0);
+      if (cw_unexpected) fail($sformatf("unexpected coded frame, TUSER %h", cw_user));
+    end
+    if (cw_unexpected) begin
+      cw_beat_index = cw_last ? 0 : cw_beat_index + 1;
+      return;
+    end
+
+    exp   = cw_expected[0];
+    index = cw_beat_index;
+    beats = (exp.bits + CW_W - 1) / CW_W;
+    for (int i = 0; i < CW_W / 8; i++)
+    want_keep[i] = (index < beats - 1 || 8 * i < exp.bits - CW_W * index);
+    want_data = exp.data[index*CW_W+:CW_W];
+    if (index >= beats)
+      fail($sformatf("coded frame %0d: beat %0d of %0d", exp.index, index + 1, beats));
+    else begin
+      if (cw_keep !== want_keep)
+        fail($sformatf(
+             "coded frame %0d beat %0d: TKEEP %h, expected %h", exp.index, index, cw_keep, want_keep
+             ));
+      for (int i = 0; i < CW_W; i++) if (want_keep[i/8] && cw_data[i] !== want_data[i]) wrong++;
+      if (wrong > 0)
+        fail($sformatf("coded frame %0d beat %0d: %0d bits differ", exp.index, index, wrong));
+    end
+    if (cw_user !== exp.user)
+      fail($sformatf(
+           "coded frame %0d beat %0d: TUSER %h, expected %h", exp.index, index, cw_user, exp.user));
+    if (cw_last != (index == beats - 1))
+      fail($sformatf(
+           "coded frame %0d: TLAST %0d on beat %0d of %0d", exp.index, cw_last, index, beats));
+    cw_beat_index++;
+    if (cw_last) begin
+      void'(cw_expected.pop_front());
+      cw_checked++;
+      cw_beat_index = 0;
+    end
+  endfunction
+
+  // ENCODER MONITOR
+  logic                cw_stall_r = 1'b0;
+  logic   [  CW_W-1:0] cw_data_r;
+  logic   [CW_W/8-1:0] cw_keep_r;
+  logic                cw_last_r;
+  logic   [       5:0] cw_user_r;
+  longint              enc_stalls = 0;
+  int                  enc_tlasts = 0;
+  longint              cw_first = -1;
+  longint              cw_last_cycle = -1;
+  longint              cw_beats = 0;
+
+  always @(posedge clk) begin
+    enc_fire_r <= rst_n && enc_valid && enc_ready;
+    enc_first_wait_r <= rst_n && enc_valid && !enc_ready && enc_first_beat;
+    if (rst_n && rst_low_r) begin
+      enc_first_fire  <= enc_valid && enc_ready;
+      enc_first_valid <= enc_valid;
+    end
+    if (rst_n && enc_valid && !enc_ready && enc_tlasts > 0) enc_stalls++;
+    if (rst_n && enc_valid && enc_ready && enc_last) enc_tlasts++;
+
+    if (!rst_n) cw_beat_index = 0;
+    else if (cw_valid && cw_ready) begin
+      cw_beat();
+      if (cw_first < 0) cw_first = cycle;
+      cw_last_cycle = cycle;
+      cw_beats++;
+    end
+
+    if (rst_n && cw_stall_r) begin
+      if (!cw_valid || cw_data !== cw_data_r || cw_keep !== cw_keep_r || cw_last !== cw_last_r ||
+          cw_user !== cw_user_r)
+        fail("coded output changed while TREADY was low");
+    end
+    cw_stall_r <= rst_n && cw_valid && !cw_ready;
+    cw_data_r  <= cw_data;
+    cw_keep_r  <= cw_keep;
+    cw_last_r  <= cw_last;
+    cw_user_r  <= cw_user;
+  end
+
+  // STATISTICS MONITOR
+  longint        stat_live     [        2] [16][STAT_COUNTERS];
+  longint        stat_snap     [        2] [16][STAT_COUNTERS];
+  int            bp_pending    [NUM_PORTS];
+  int            bp_entry      [NUM_PORTS];
+  bit            bp_in_frame   [NUM_PORTS];
+  int            win_log2      [        2];
+  longint        win_sum       [        2];
+  int            win_count     [        2];
+  logic   [31:0] win_value     [        2];
+  logic   [31:0] win_value_prev[        2];
+  int            snapshots = 0;
+  int            win_reads = 0;
+
+  function automatic void stat_clear();
+    for (int s = 0; s < 2; s++) begin
+      for (int e = 0; e < 16; e++) begin
+        for (int k = 0; k < STAT_COUNTERS; k++) begin
+          stat_live[s][e][k] = 0;
+          stat_snap[s][e][k] = 0;
+        end
+      end
+      win_log2[s] = 6;
+      win_sum[s] = 0;
+      win_count[s] = 0;
+      win_value[s] = '0;
+      win_value_prev[s] = '0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bp_pending[p] = 0;
+      bp_entry[p] = 0;
+      bp_in_frame[p] = 1'b0;
+    end
+  endfunction
+
+  initial stat_clear();
+
+  function automatic int port_stream(int p);
+    return (NUM_PORTS > 1) ? p : 0;
+  endfunction
+
+  function automatic void count_delivered(logic [STATUS_W-1:0] status);
+    int s = int'(status[0]);
+    int e = int'(status[4:1]);
+    int iterations = int'(status[20:17]);
+    stat_live[s][e][STAT_FRAMES]++;
+    if (!status[21]) stat_live[s][e][STAT_PARITY_FAIL]++;
+    stat_live[s][e][STAT_CORRECTED] += longint'(status[16:5]);
+    if (status[22]) stat_live[s][e][STAT_GOV_CUT]++;
+    if (iterations < 1 || iterations > MAX_ITER)
+      fail($sformatf("delivered frame with %0d iterations", iterations));
+    else stat_live[s][e][STAT_ITER_BASE+iterations-1]++;
+
+    win_sum[s] += iterations;
+    win_count[s]++;
+    if (win_count[s] == (1 << win_log2[s])) begin
+      win_value[s][11:0] = 12'((win_sum[s] * 256) >> win_log2[s]);
+      win_value[s][31:16] = win_value[s][31:16] + 16'd1;
+      win_sum[s] = 0;
+      win_count[s] = 0;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    logic access;
+    int   s;
+    access = psel && penable && pready && !pslverr;
+    if (!rst_n) stat_clear();
+    else begin
+      // Reads return the value of the cycle before the access cycle
+      for (int w = 0; w < 2; w++) begin
+        if (access && !pwrite && paddr == (w == 0 ? REG_WIN_MEAN0 : REG_WIN_MEAN1)) begin
+          win_reads++;
+          if (prdata !== win_value_prev[w])
+            fail($sformatf("WIN_MEAN%0d read %h, testbench has %h", w, prdata, win_value_prev[w]));
+        end
+        win_value_prev[w] = win_value[w];
+      end
+
+      // Abort closes the frame in progress before the stall of its own cycle is counted
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        s = port_stream(p);
+        if (access && pwrite && paddr == REG_ING_ABORT && pwdata[s] && bp_in_frame[p]) begin
+          stat_live[s][bp_entry[p]][STAT_BACKPRESSURE] += bp_pending[p];
+          bp_pending[p]  = 0;
+          bp_in_frame[p] = 1'b0;
+        end
+        if (in_valid[p] && !in_ready[p]) bp_pending[p]++;
+        if (in_valid[p] && in_ready[p]) begin
+          if (!bp_in_frame[p]) bp_entry[p] = int'(in_user[p][3:0]);
+          bp_in_frame[p] = 1'b1;
+          if (in_last[p]) begin
+            stat_live[s][bp_entry[p]][STAT_BACKPRESSURE] += bp_pending[p];
+            bp_pending[p]  = 0;
+            bp_in_frame[p] = 1'b0;
+          end
+        end
+      end
+
+      if (out_valid && out_ready && out_last) count_delivered(out_user);
+      if (cw_valid && cw_ready && cw_last && cw_user[4])
+        stat_live[1][int'(cw_user[3:0])][STAT_FRAMES]++;
+
+      if (access && pwrite && paddr == REG_WIN_CFG) begin
+        win_log2[0] = int'(pwdata[3:0]);
+        win_log2[1] = int'(pwdata[11:8]);
+        for (int w = 0; w < 2; w++) begin
+          win_sum[w]   = 0;
+          win_count[w] = 0;
+        end
+      end
+
+      // Events of the snapshot's own cycle belong to the interval it ends
+      if (access && pwrite && paddr == REG_STAT_SNAP && pwdata[0]) begin
+        stat_snap = stat_live;
+        snapshots++;
+      end
+    end
+  end
+
+  // STATISTICS COMMANDS
+  function automatic logic [15:0] stat_addr(int s, int e, int k);
+    return REG_STAT_BASE + 16'(1024 * s + 64 * e + 4 * k);
+  endfunction
+
+  task automatic stat_check(int s, int e, inout int nonzero);
+    logic   [31:0] rdata;
+    logic   [31:0] want;
+    logic          err;
+    longint        bin_sum = 0;
+    for (int k = 0; k < STAT_COUNTERS; k++) begin
+      want = 32'(stat_snap[s][e][k]);
+      if (k >= STAT_ITER_BASE) bin_sum += stat_snap[s][e][k];
+      apb_read(stat_addr(s, e, k), rdata, err);
+      if (want != 0) nonzero++;
+      if (err) fail($sformatf("STAT stream %0d entry %0d counter %0d: PSLVERR", s, e, k));
+      else if (rdata !== want)
+        fail($sformatf(
+             "STAT stream %0d entry %0d counter %0d = %0d, testbench has %0d", s, e, k, rdata, want
+             ));
+    end
+
+    // Stream 1 of TRX has no egress, so it counts encoded frames only
+    if ((NUM_PORTS > 1 || s == 0) && bin_sum != stat_snap[s][e][STAT_FRAMES])
+      fail($sformatf(
+           "stream %0d entry %0d: iteration bins sum to %0d, FRAMES %0d",
+           s,
+           e,
+           bin_sum,
+           stat_snap[s][e][STAT_FRAMES]
+           ));
+  endtask
+
+  function automatic longint stat_total(int k);
+    longint sum = 0;
+    for (int s = 0; s < 2; s++) for (int e = 0; e < 16; e++) sum += stat_snap[s][e][k];
+    return sum;
+  endfunction
+
+  // CODEC COMMANDS
+  function automatic longint coded_done_index();
+    return (cw_expected.size() > 0) ? longint'(cw_expected[0].index) : longint'(1) << 40;
+  endfunction
+
+  task automatic codec_command_run(string cmd, string line);
+    int a, b, c;
+    case (cmd)
+      "EGO": begin
+        void'($sscanf(line, "EGO %d", a));
+        enc_released = a;
+      end
+      "EWAIT": begin
+        longint start = cycle;
+        void'($sscanf(line, "EWAIT %d %d", a, b));
+        while (enc_done < a && cycle - start < longint'(b)) @(negedge clk);
+        if (enc_done < a)
+          fail($sformatf("encoder source sent %0d frames, waited for %0d", enc_done, a));
+      end
+      "CWWAIT": begin
+        longint start = cycle;
+        void'($sscanf(line, "CWWAIT %d %d", a, b));
+        drop_old_coded();
+        while (coded_done_index() < a && cycle - start < longint'(b)) begin
+          @(negedge clk);
+          drop_old_coded();
+        end
+        if (coded_done_index() < a)
+          fail($sformatf("coded frame %0d not sent", cw_expected[0].index));
+      end
+      "CWBP": begin
+        void'($sscanf(line, "CWBP %d", a));
+        cw_prob = a;
+      end
+      "CWHOLD": begin
+        void'($sscanf(line, "CWHOLD %d", a));
+        cw_hold = a[0];
+      end
+      "EEND": begin
+        longint start = cycle;
+        void'($sscanf(line, "EEND %d", a));
+        drop_old_coded();
+        while ((enc_done < enc_loaded || cw_expected.size() > 0) && cycle - start < longint'(a)) begin
+          @(negedge clk);
+          drop_old_coded();
+        end
+        if (enc_done < enc_loaded)
+          fail($sformatf("encoder source stuck after %0d of %0d frames", enc_done, enc_loaded));
+        if (cw_expected.size() > 0)
+          fail($sformatf(
+               "%0d coded frames never sent (next is frame %0d)",
+               cw_expected.size(),
+               cw_expected[0].index
+               ));
+        repeat (20) @(negedge clk);
+        if (cw_beat_index != 0) fail("partial coded frame at the end");
+        $display("FIGURE coded_frames_checked %0d", cw_checked);
+      end
+      "EMARK": begin
+        enc_stalls = 0;
+        enc_tlasts = 0;
+        cw_first = -1;
+        cw_last_cycle = -1;
+        cw_beats = 0;
+      end
+      "ETPUT": begin
+        longint gaps;
+        void'($sscanf(line, "ETPUT %d %d", a, b));
+        gaps = (cw_beats > 0) ? cw_last_cycle - cw_first + 1 - cw_beats : 0;
+        $display("FIGURE enc_frames %0d", enc_tlasts);
+        $display("FIGURE enc_stalls_after_first_frame %0d", enc_stalls);
+        $display("FIGURE cw_beats %0d", cw_beats);
+        $display("FIGURE cw_cycles_first_to_last_beat %0d", cw_last_cycle - cw_first + 1);
+        $display("FIGURE cw_gaps %0d", gaps);
+        if (enc_stalls > a)
+          fail(
+              $sformatf(
+              "encoder TREADY low with TVALID high for %0d cycles after the first frame", enc_stalls
+              ));
+        if (gaps > b) fail($sformatf("coded output idle for %0d cycles between beats", gaps));
+      end
+      "ESTEP": begin
+        // Releases one frame at a time until a first beat is held, then skips the rest
+        int hold;
+        int stopped = -1;
+        void'($sscanf(line, "ESTEP %d %d %d %d", a, b, c, hold));
+        for (int token = a; token <= b; token++) begin
+          int done_before = enc_done;
+          int held = 0;
+          enc_released = token;
+          while (enc_done == done_before && held < hold) begin
+            @(negedge clk);
+            held = enc_first_wait_r ? held + 1 : 0;
+          end
+          if (held >= hold) begin
+            stopped = token;
+            break;
+          end
+        end
+        if (stopped < 0) fail("the encoder input never held a first beat");
+        else begin
+          int e = 0;
+          $display("FIGURE enc_frames_before_held_beat %0d", stopped - a);
+          enc_skip_low  = stopped + 1;
+          enc_skip_high = b;
+          while (e < cw_expected.size()) begin
+            if (cw_expected[e].index > c + stopped - a && cw_expected[e].index <= c + b - a)
+              cw_expected.delete(e);
+            else e++;
+          end
+        end
+      end
+      "EFIRST": begin
+        if (!enc_first_valid) fail("no encoder beat in the first cycle after reset");
+        else if (!enc_first_fire) fail("encoder beat not accepted in the first cycle after reset");
+      end
+      "STATCHK": begin
+        int nonzero = 0;
+        void'($sscanf(line, "STATCHK %d %d", a, b));
+        stat_check(a, b, nonzero);
+      end
+      "STATALL": begin
+        int nonzero = 0;
+        for (int s = 0; s < 2; s++) for (int e = 0; e < 16; e++) stat_check(s, e, nonzero);
+        $display(
+            "FIGURE stat_snapshot %0d frames %0d parity_fail %0d corrected %0d gov_cut %0d backpressure %0d nonzero %0d",
+            snapshots, stat_total(STAT_FRAMES), stat_total(STAT_PARITY_FAIL), stat_total(
+            STAT_CORRECTED), stat_total(STAT_GOV_CUT), stat_total(STAT_BACKPRESSURE), nonzero);
+      end
+      "STATMIN": begin
+        // The snapshot has at least a counts of counter b, so a test cannot pass on an idle run
+        void'($sscanf(line, "STATMIN %d %d", a, b));
+        if (stat_total(b) < a)
+          fail($sformatf(
+               "counter %0d totals %0d in the snapshot, expected at least %0d", b, stat_total(b), a
+               ));
+      end
+      "WINSUM": $display("FIGURE win_reads_checked %0d", win_reads);
+      "STEPDROP": begin
+        // STEP sees one frame finish per token, and the frames alternate bad and good, so the
+        // held first beat is a bad header exactly when it follows an even number of frames
+        logic [31:0] rdata;
+        logic        err;
+        void'($sscanf(line, "STEPDROP %d", a));
+        apb_read(port_stream(a) == 0 ? REG_HDR_DROP0 : REG_HDR_DROP1, rdata, err);
+        $display("FIGURE hdr_drop_while_held %0d", rdata);
+        if (step_stopped[a] % 2 != 0 || rdata != 32'(step_stopped[a] / 2))
+          fail($sformatf(
+               "held beat follows %0d frames with HDR_DROP %0d, so a good header waits",
+               step_stopped[a],
+               rdata
+               ));
+      end
+      default:  ;
+    endcase
+  endtask
+
+  task automatic codec_command(input string cmd, input string line, output bit known);
+    known = 1'b1;
+    case (cmd)
+      "EGO", "EWAIT", "CWWAIT", "CWBP", "CWHOLD", "EEND", "EMARK", "ETPUT", "ESTEP", "EFIRST", "STATCHK",
+          "STATALL", "STATMIN", "WINSUM", "STEPDROP":
+      codec_command_run(cmd, line);
+      default: known = 1'b0;
+    endcase
+  endtask
+
+  initial begin
+    string dir;
+    int unsigned seed = 1;
+    void'($value$plusargs("test=%s", dir));
+    void'($value$plusargs("seed=%d", seed));
+    cw_rng   = new(seed ^ 32'h5EED_C0DE);
+    test_dir = dir;
+    load_encoder();
+    load_coded();
+    fork
+      enc_run();
+      cw_sink_run();
+    join_none
+  end
 
   // MAIN
   initial begin

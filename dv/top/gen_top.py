@@ -6,7 +6,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from btn_model import channel, codes, fixed  # noqa: E402
+from btn_model import channel, codes, fixed, stats  # noqa: E402
 
 # REGISTERS
 ID = 0x0000
@@ -30,6 +30,25 @@ CT_DATA = 0x8000
 NO_BLOCK = 0x7F
 NUM_CODES = 8
 RATE_NAMES = ("34", "45", "78", "910")
+
+# REGISTERS OF THE GOVERNOR, DISPATCH AND STATISTICS
+GOV_THR = (0x0040, 0x0044)
+GOV_LIM = (0x0048, 0x004C)
+GOV_STS = 0x0050
+DISP_WEIGHT = 0x0054
+RSV_LBUF = 0x0058
+RSV_CORE = 0x005C
+RSV_ROB = 0x0060
+STAT_SNAP = 0x0064
+WIN_CFG = 0x0068
+WIN_MEAN = (0x006C, 0x0070)
+STAT_BASE = 0x1000
+GOV_THR_RESET = 9 | 11 << 8 | 13 << 16 | 15 << 24
+GOV_LIM_RESET = 6 | 4 << 4 | 3 << 8 | 2 << 12 | 2 << 16
+
+
+def stat_addr(stream, entry, counter):
+    return STAT_BASE + 1024 * stream + 64 * entry + 4 * counter
 
 
 def code_addr(n, offset=0):
@@ -74,6 +93,7 @@ class Bench:
         self.auto = [True] * self.ports
         self.phase = 0
         self.history = z <= 16
+        self.init_encoder()
         self.clear_state()
 
     def clear_state(self):
@@ -348,6 +368,153 @@ class Bench:
     def _any_code(self):
         return codes.load_code("a", "910", self.z)
 
+    # ENCODER
+    def init_encoder(self):
+        self.enc = []
+        self.cw = []
+        self.enc_count = 0
+        self.cw_count = 0
+        self.enc_token = 0
+        self.enc_auto = True
+
+    def enc_hold(self):
+        self.enc_token += 1
+        self.enc_auto = False
+        return self.enc_token
+
+    def enc_release(self, token=None):
+        self.cmd(f"EGO {self.enc_token if token is None else token}")
+        self.enc_auto = True
+
+    def enc_wait_sent(self, timeout=200000):
+        self.cmd(f"EWAIT {self.enc_count} {timeout}")
+
+    def cw_wait(self, timeout=30000):
+        self.cmd(f"CWWAIT {self.cw_count} {timeout}")
+
+    def enc_end(self, timeout=30000):
+        self.cmd(f"EEND {timeout}")
+
+    def enc_frame(self, entry, info=None, stream=1, error=None, gap=0, beat_gap=0, pause=None,
+                  token=None):
+        """Queue one encoder frame and its expected coded frame.
+
+        error takes the same kinds as frame(). Returns the expected transmitted
+        bits, or None for a frame dropped for its header.
+        """
+        code, ent = self.lookup(1, entry)
+        good = stream == 1 and code is not None
+        if code is None:
+            ref = self._any_code()
+            ent = Entry(mcs_word(0, 0, 0, False, 8))
+        else:
+            ref = code
+        count = ref.k - ent.shorten
+        if info is None:
+            info = self.rng.integers(0, 2, count)
+        info = np.asarray(info, np.int64)
+        width = 16 * self.z
+        beats = math.ceil(count / width)
+        full_keep = (1 << (width // 8)) - 1
+        last_keep = (1 << ((count - width * (beats - 1)) // 8)) - 1
+        user = stream << 4 | entry
+
+        # Beats as sent
+        padded = np.concatenate([info, self.rng.integers(0, 2, beats * width - count)])
+        sent = []
+        for b in range(beats):
+            sent.append([_bits_value(padded[b * width:(b + 1) * width]),
+                         full_keep if b < beats - 1 else last_keep, b == beats - 1])
+        if error == "keep_mid" and beats == 1:
+            error = "keep_last"
+        if error == "early":
+            if beats < 2:
+                raise ValueError("an early TLAST needs a frame of two or more beats")
+            sent = sent[:int(self.rng.integers(1, beats))]
+            sent[-1][2] = True
+        elif error == "late":
+            sent[-1][2] = False
+            extra = int(self.rng.integers(1, 3))
+            for k in range(extra):
+                sent.append([_bits_value(self.rng.integers(0, 2, width)), full_keep,
+                             k == extra - 1])
+        elif error == "keep_mid":
+            b = int(self.rng.integers(0, beats - 1))
+            sent[b][1] &= ~(1 << int(self.rng.integers(0, width // 8)))
+        elif error == "keep_last":
+            sent[-1][1] &= ~(1 << int(self.rng.integers(0, (count - width * (beats - 1)) // 8)))
+        elif error == "keep_extra":
+            sent[-1][1] = full_keep >> 1 if last_keep == full_keep else (last_keep << 1) | 1
+        elif error == "abort":
+            if beats < 2:
+                raise ValueError("an abort needs a frame of two or more beats")
+            sent = sent[:int(self.rng.integers(1, beats))]
+            sent[-1][2] = False
+
+        # Source lines
+        if token is None and self.enc_auto:
+            self.enc_token += 1
+            self.cmd(f"EGO {self.enc_token}")
+        token = self.enc_token if token is None else token
+        lines = [f"F {self.enc_count} {self.phase} {token} 1 {int(good)}"]
+        self.enc_count += 1
+        for b, (data, keep, last) in enumerate(sent):
+            g = gap if b == 0 else beat_gap
+            if pause and pause[0] == b:
+                g = pause[1]
+            lines.append(f"B {g} {int(last)} {user:x} {keep:x} {data:x}")
+        lines.append("E")
+        self.enc.extend(lines)
+        if not good:
+            return None
+
+        # Bits as the encoder uses them
+        used = np.zeros(count, np.int64)
+        for b, (data, keep, last) in enumerate(sent):
+            if b >= beats:
+                break
+            for j in range(min(width, count - b * width)):
+                if keep >> (j // 8) & 1:
+                    used[b * width + j] = data >> j & 1
+            if last:
+                break
+        tx, _ = fixed.encode(code, used, ent.shorten, ent.punct)
+        cw_user = int(error is not None) << 5 | 1 << 4 | entry
+        self.cw.append(f"C {self.cw_count} {self.phase} {cw_user:x} {tx.size} {_bits_hex(tx)}")
+        self.cw_count += 1
+        return tx
+
+    # STATISTICS
+    def delivered_statistics(self, phase=None):
+        """Counters the model gives for every expected frame (of one phase).
+
+        Backpressure is left at 0, and a governor cut is not foreseen, so the
+        result is only complete for a run with the governor disabled.
+        """
+        counts = stats.Statistics()
+        for s in range(2):
+            for line in self.exp[s]:
+                if line.startswith("X "):
+                    fields = line.split()
+                    if phase is None or int(fields[2]) == phase:
+                        counts.deliver_status(int(fields[3], 16))
+        for line in self.cw:
+            fields = line.split()
+            if phase is None or int(fields[2]) == phase:
+                counts.encoded(int(fields[3], 16) & 15)
+        counts.snapshot()
+        return counts
+
+    def iteration_counts(self, stream, phase=None):
+        """Iterations of the stream's expected frames in delivery order."""
+        counts = []
+        for line in self.exp[stream]:
+            if line.startswith("X "):
+                fields = line.split()
+                if phase is None or int(fields[2]) == phase:
+                    counts.append(int(fields[3], 16) >> 17 & 15)
+        return counts
+
     # OUTPUT
     def write_files(self, folder):
         folder = Path(folder)
@@ -357,6 +524,11 @@ class Bench:
             (folder / f"src{p}.txt").write_text("\n".join(self.src[p]) + "\n")
         for s in range(2):
             (folder / f"exp{s}.txt").write_text("\n".join(self.exp[s]) + "\n")
+        if self.enc:
+            if not any(line.startswith("EEND") for line in self.script):
+                raise ValueError("encoder frames with no EEND in the script")
+            (folder / "enc.txt").write_text("\n".join(self.enc) + "\n")
+            (folder / "cw.txt").write_text("\n".join(self.cw) + "\n")
 
 
 def _natural_order(code):
@@ -369,6 +541,11 @@ def _pack(values):
     for j, v in enumerate(np.asarray(values).tolist()):
         word |= (int(v) & 31) << 5 * j
     return word
+
+
+def _bits_value(bits):
+    bits = np.asarray(bits, dtype=np.uint8)
+    return int.from_bytes(np.packbits(bits[::-1]).tobytes(), "big") >> (8 - bits.size % 8) % 8
 
 
 def _bits_hex(bits):

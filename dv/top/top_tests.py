@@ -1,4 +1,5 @@
 import argparse
+import importlib
 import subprocess
 import sys
 import time
@@ -8,10 +9,11 @@ from pathlib import Path
 
 import numpy as np
 
-from gen_top import (COMMIT, COMMIT_STS, CORE_PARK, CORE_STS, CT_WSEL, CTRL,
-                     HDR_DROP, ID, ING_ABORT, IRQ_ENABLE, IRQ_STATUS, LBUF_OCC, LEN_ERR,
-                     MCS_ACTIVE, MCS_SHADOW, NO_BLOCK, RATE_NAMES, ROB_OCC, Bench, code_addr,
-                     codes, ct_addr, mcs_word)
+from gen_top import (COMMIT, COMMIT_STS, CORE_PARK, CORE_STS, CT_WSEL, CTRL, DISP_WEIGHT,
+                     GOV_LIM, GOV_LIM_RESET, GOV_STS, GOV_THR, GOV_THR_RESET, HDR_DROP, ID,
+                     ING_ABORT, IRQ_ENABLE, IRQ_STATUS, LBUF_OCC, LEN_ERR, MCS_ACTIVE, MCS_SHADOW,
+                     NO_BLOCK, RATE_NAMES, ROB_OCC, RSV_ROB, WIN_CFG, WIN_MEAN, Bench, code_addr,
+                     codes, ct_addr, mcs_word, stat_addr)
 
 
 # SETUP HELPERS
@@ -128,8 +130,8 @@ def t_regs(tb):
     tb.write(CTRL, 1)
     tb.read(CTRL, 1)
     tb.write(CTRL, 0)
-    tb.write(IRQ_ENABLE, 0x3F)
-    tb.read(IRQ_ENABLE, 0x3F)
+    tb.write(IRQ_ENABLE, 0xFF)
+    tb.read(IRQ_ENABLE, 0xFF)
     tb.write(IRQ_ENABLE, 0)
     park = (1 << tb.cores) - 1
     tb.write(CORE_PARK, park)
@@ -148,7 +150,7 @@ def t_regs(tb):
     tb.read(MCS_ACTIVE, 0)
 
     tb.note("PSLVERR on the address and the access")
-    for addr in [0x0040, 0x0100, 0x01FC, 0x0600, 0x4000, 0x7FFC]:
+    for addr in [0x0074, 0x0100, 0x01FC, 0x0600, 0x1800, 0x4000, 0x7FFC]:
         tb.read(addr, 0, 0, err=1)
         tb.write(addr, 0, err=1)
     tb.read(0x0005, 0, 0, err=1)
@@ -161,7 +163,7 @@ def t_regs(tb):
         tb.write(addr, 0, err=1)
     tb.read(ID, id_value(tb))
     tb.write(CTRL, 2, err=1)
-    tb.write(IRQ_ENABLE, 0x40, err=1)
+    tb.write(IRQ_ENABLE, 0x100, err=1)
     tb.write(CT_WSEL, 4, err=1)
     tb.write(CT_WSEL, 3, err=1)
     tb.write(COMMIT, 4, err=1)
@@ -313,7 +315,7 @@ def t_regs(tb):
     tb.close()
 
     if tb.build == "trx":
-        tb.note("transmit stream commits at once")
+        tb.note("transmit stream commits at once while its encoder port is idle")
         tb.entry(1, 0, 0, 1)
         tb.commit(1)
         tb.read(IRQ_STATUS, 1 << 5, 1 << 5)
@@ -980,20 +982,20 @@ def t_irq(tb):
     tb.note("commit causes from the setup")
     tb.read(IRQ_STATUS, status)
     tb.cmd("IRQ 0")
-    for bit in range(6):
+    for bit in range(8):
         tb.write(IRQ_ENABLE, 1 << bit)
         tb.cmd(f"IRQ {int(status >> bit & 1)}")
-    tb.write(IRQ_ENABLE, 0x3F ^ status)
+    tb.write(IRQ_ENABLE, 0xFF ^ status)
     tb.cmd("IRQ 0")
-    tb.write(IRQ_ENABLE, 0x3F)
+    tb.write(IRQ_ENABLE, 0xFF)
     tb.cmd("IRQ 1")
     tb.idle(100)
     tb.cmd("IRQ 1")
     tb.write(IRQ_STATUS, 0)
-    tb.write(IRQ_STATUS, 0x3F ^ status)
+    tb.write(IRQ_STATUS, 0xFF ^ status)
     tb.read(IRQ_STATUS, status)
     tb.cmd("IRQ 1")
-    for bit in range(6):
+    for bit in range(8):
         if status >> bit & 1:
             tb.write(IRQ_STATUS, 1 << bit)
             status &= ~(1 << bit)
@@ -1001,7 +1003,7 @@ def t_irq(tb):
             tb.cmd(f"IRQ {int(status != 0)}")
 
     def cause(bit, trigger):
-        tb.write(IRQ_ENABLE, 0x3F ^ (1 << bit))
+        tb.write(IRQ_ENABLE, 0xFF ^ (1 << bit))
         trigger()
         tb.read(IRQ_STATUS, 1 << bit)
         tb.cmd("IRQ 0")
@@ -1012,9 +1014,9 @@ def t_irq(tb):
         tb.write(IRQ_ENABLE, 0)
         tb.cmd("IRQ 0")
         tb.read(IRQ_STATUS, 1 << bit)
-        tb.write(IRQ_ENABLE, 0x3F)
+        tb.write(IRQ_ENABLE, 0xFF)
         tb.cmd("IRQ 1")
-        tb.write(IRQ_STATUS, 0x3F ^ (1 << bit))
+        tb.write(IRQ_STATUS, 0xFF ^ (1 << bit))
         tb.cmd("IRQ 1")
         tb.write(IRQ_STATUS, 1 << bit)
         tb.cmd("IRQ 0")
@@ -1049,7 +1051,7 @@ def t_irq(tb):
         cause(5, lambda: (tb.entry(1, 0, 0, 0), tb.commit(1)))
 
     tb.note("a cause while enabled raises the output")
-    tb.write(IRQ_ENABLE, 0x3F)
+    tb.write(IRQ_ENABLE, 0xFF)
     tb.cmd("IRQ 0")
     tb.hold(0)
     tb.frame(0, 0, "awgn", 4.0, error="late")
@@ -1263,6 +1265,10 @@ def t_init_states(tb):
     for addr, value in [(CTRL, 0), (CT_WSEL, 2), (COMMIT_STS, 0), (IRQ_STATUS, 0),
                         (CORE_STS, 0), (LBUF_OCC, 0), (ROB_OCC, 0)]:
         tb.read(addr, value)
+    for addr, value in [(GOV_THR[0], GOV_THR_RESET), (GOV_LIM[1], GOV_LIM_RESET),
+                        (GOV_STS, 0x808), (DISP_WEIGHT, 0x101), (RSV_ROB, 0x1010),
+                        (WIN_CFG, 0x606), (WIN_MEAN[0], 0), (stat_addr(0, 0, 0), 0)]:
+        tb.read(addr, value)
     tb.cmd("IRQ 0")
 
 
@@ -1345,6 +1351,14 @@ TESTS = {
 
 # RUNNER
 
+def all_tests():
+    """TESTS of this file and of every tests_*.py module beside it."""
+    table = dict(TESTS)
+    for path in sorted(Path(__file__).resolve().parent.glob("tests_*.py")):
+        table.update(getattr(importlib.import_module(path.stem), "TESTS", {}))
+    return table
+
+
 def seed_of(name, build, z):
     return zlib.crc32(f"{name}-{build}-{z}".encode()) & 0x7FFFFFFF
 
@@ -1363,11 +1377,12 @@ def run_one(name, config, binary, folder, init="2"):
     # The seed leaves out the core count, so a reduced build sees the same stimulus
     seed = seed_of(name, build, z)
     tb = Bench(build, z, seed, cores)
-    TESTS[name](tb)
+    test = all_tests()[name]
+    test(tb)
     tb.write_files(folder)
     log = folder / "sim.log"
     # A test with init_states runs once per initial state and stops at the first failure
-    count = getattr(TESTS[name], "init_states", 0)
+    count = getattr(test, "init_states", 0)
     states = range(1, count + 1) if count else [seed % 1000 + 1]
     for state in states:
         with open(log, "w") as out:
@@ -1394,7 +1409,7 @@ def run_task(root, config, name, init):
     folder = root / config / "tests" / name
     if not binary.exists():
         ok, figures, errors = False, [], [f"no simulator binary {binary}"]
-    elif name not in TESTS:
+    elif name not in all_tests():
         ok, figures, errors = False, [], [f"no test named {name}"]
     else:
         try:

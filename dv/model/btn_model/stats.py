@@ -1,0 +1,97 @@
+import numpy as np
+
+STREAMS = 2
+ENTRIES = 16
+FRAMES = 0
+PARITY_FAIL = 1
+CORRECTED = 2
+GOV_CUT = 3
+BACKPRESSURE = 4
+ITER_BASE = 5
+COUNTERS = ITER_BASE + 8
+COUNT_MASK = 0xFFFFFFFF
+WINDOWS_MASK = 0xFFFF
+
+
+def unpack_status(status):
+    """Fields of a 24-bit egress status word."""
+    return {
+        "stream": status & 1,
+        "entry": status >> 1 & 15,
+        "flips": status >> 5 & 0xFFF,
+        "iterations": status >> 17 & 15,
+        "parity_ok": bool(status >> 21 & 1),
+        "gov_cut": bool(status >> 22 & 1),
+        "len_err": bool(status >> 23 & 1),
+    }
+
+
+class Statistics:
+    """Counters per stream and MCS entry, counted in intervals ended by snapshots."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.live = np.zeros((STREAMS, ENTRIES, COUNTERS), np.int64)
+        self.snap = np.zeros_like(self.live)
+
+    def deliver(self, stream, entry, iterations, parity_ok, flips, gov_cut):
+        if not 1 <= iterations <= 8:
+            raise ValueError("a delivered frame runs 1 to 8 iterations")
+        row = self.live[stream, entry]
+        row[FRAMES] += 1
+        row[PARITY_FAIL] += not parity_ok
+        row[CORRECTED] += flips
+        row[GOV_CUT] += gov_cut
+        row[ITER_BASE + iterations - 1] += 1
+
+    def deliver_status(self, status):
+        fields = unpack_status(status)
+        self.deliver(fields["stream"], fields["entry"], fields["iterations"],
+                     fields["parity_ok"], fields["flips"], fields["gov_cut"])
+
+    def encoded(self, entry):
+        """A frame of the transmit stream counts in FRAMES only."""
+        self.live[1, entry, FRAMES] += 1
+
+    def backpressure(self, stream, entry, cycles):
+        self.live[stream, entry, BACKPRESSURE] += cycles
+
+    def snapshot(self):
+        self.snap = self.live.copy()
+
+    def read(self, stream, entry, counter):
+        return int(self.snap[stream, entry, counter]) & COUNT_MASK
+
+
+class Window:
+    """Windowed mean iteration count of one stream."""
+
+    def __init__(self, log2n=6):
+        self.mean = 0
+        self.windows = 0
+        self.configure(log2n)
+
+    def configure(self, log2n):
+        if not 0 <= log2n <= 12:
+            raise ValueError("LOG2N must be 0 to 12")
+        self.log2n = log2n
+        self.total = 0
+        self.count = 0
+
+    def deliver(self, iterations):
+        self.total += iterations
+        self.count += 1
+        if self.count == 1 << self.log2n:
+            self.mean = (256 * self.total) >> self.log2n
+            self.windows = (self.windows + 1) & WINDOWS_MASK
+            self.total = 0
+            self.count = 0
+            return True
+        return False
+
+    @property
+    def value(self):
+        """WIN_MEAN register value."""
+        return self.mean | self.windows << 16

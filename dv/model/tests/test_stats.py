@@ -1,0 +1,115 @@
+import pytest
+
+from btn_model import stats
+
+
+def status_word(stream, entry, flips, iterations, parity_ok, gov_cut=False, len_err=False):
+    return (stream | entry << 1 | flips << 5 | iterations << 17 | int(parity_ok) << 21
+            | int(gov_cut) << 22 | int(len_err) << 23)
+
+
+def test_status_fields():
+    fields = stats.unpack_status(status_word(1, 9, 300, 7, False, True, True))
+    assert fields == {"stream": 1, "entry": 9, "flips": 300, "iterations": 7,
+                      "parity_ok": False, "gov_cut": True, "len_err": True}
+
+
+def test_counts_read_zero_before_a_snapshot():
+    st = stats.Statistics()
+    st.deliver(0, 3, 2, True, 5, False)
+    assert st.read(0, 3, stats.FRAMES) == 0
+    st.snapshot()
+    assert st.read(0, 3, stats.FRAMES) == 1
+    assert st.read(0, 3, stats.CORRECTED) == 5
+    assert st.read(0, 3, stats.ITER_BASE + 1) == 1
+
+
+def test_snapshot_holds_until_the_next():
+    st = stats.Statistics()
+    st.deliver_status(status_word(1, 2, 10, 8, False, True))
+    st.snapshot()
+    st.deliver_status(status_word(1, 2, 1, 3, True))
+    assert st.read(1, 2, stats.FRAMES) == 1
+    assert st.read(1, 2, stats.PARITY_FAIL) == 1
+    assert st.read(1, 2, stats.GOV_CUT) == 1
+    st.snapshot()
+    assert st.read(1, 2, stats.FRAMES) == 2
+    assert st.read(1, 2, stats.CORRECTED) == 11
+    bins = sum(st.read(1, 2, stats.ITER_BASE + i) for i in range(8))
+    assert bins == st.read(1, 2, stats.FRAMES)
+
+
+def test_encoded_frames_count_only_frames():
+    st = stats.Statistics()
+    st.encoded(4)
+    st.snapshot()
+    row = [st.read(1, 4, k) for k in range(stats.COUNTERS)]
+    assert row == [1] + [0] * (stats.COUNTERS - 1)
+
+
+def test_counters_wrap_at_32_bits():
+    st = stats.Statistics()
+    st.backpressure(0, 0, (1 << 32) + 7)
+    st.snapshot()
+    assert st.read(0, 0, stats.BACKPRESSURE) == 7
+
+
+def test_reset_clears_the_snapshot():
+    st = stats.Statistics()
+    st.deliver(0, 0, 1, True, 0, False)
+    st.snapshot()
+    st.reset()
+    assert st.read(0, 0, stats.FRAMES) == 0
+
+
+def test_iterations_out_of_range():
+    with pytest.raises(ValueError):
+        stats.Statistics().deliver(0, 0, 0, True, 0, False)
+
+
+def test_window_mean_has_eight_fraction_bits():
+    win = stats.Window(2)
+    assert [win.deliver(i) for i in (1, 2, 2, 2)] == [False, False, False, True]
+    assert win.mean == 448  # 7 / 4 iterations
+    assert win.value == 448 | 1 << 16
+    win.deliver(3)
+    assert win.value == 448 | 1 << 16
+
+
+def test_window_floor_and_restart():
+    win = stats.Window(0)
+    win.deliver(5)
+    assert win.mean == 5 * 256
+    win.configure(3)
+    for i in (1, 1, 1, 1, 1, 1, 1, 2):
+        win.deliver(i)
+    assert win.mean == 288 and win.windows == 2
+
+
+def test_window_restart_drops_partial_sum():
+    win = stats.Window(1)
+    win.deliver(8)
+    win.configure(1)
+    win.deliver(2)
+    win.deliver(4)
+    assert win.mean == 768 and win.windows == 1
+
+
+def test_window_count_wraps():
+    win = stats.Window(0)
+    win.windows = 0xFFFF
+    win.deliver(1)
+    assert win.windows == 0
+
+
+def test_window_floor_rounds_down():
+    win = stats.Window(12)
+    for i in range(4096):
+        win.deliver(1 if i else 2)
+    assert win.mean == 256  # 256 x 4097 / 4096 rounds down
+
+
+@pytest.mark.parametrize("log2n", (-1, 13))
+def test_window_length_checked(log2n):
+    with pytest.raises(ValueError):
+        stats.Window(log2n)

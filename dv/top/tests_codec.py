@@ -1,0 +1,817 @@
+from gen_top import (COMMIT, COMMIT_STS, CT_WSEL, CTRL, DISP_WEIGHT, GOV_LIM, GOV_LIM_RESET,
+                     GOV_STS, GOV_THR, GOV_THR_RESET, HDR_DROP, ID, ING_ABORT, IRQ_ENABLE,
+                     IRQ_STATUS, LEN_ERR, MCS_ACTIVE, MCS_SHADOW, RSV_CORE, RSV_LBUF, RSV_ROB,
+                     STAT_SNAP, WIN_CFG, WIN_MEAN, codes, stat_addr, stats)
+from top_tests import (CORE_PARK, CORE_STS, LBUF_OCC, ROB_OCC, commit_all, id_value, load_rates,
+                       rate_entries, streams, traffic)
+
+ROB_DEPTH = 72
+SLOTS = 4
+
+
+# SETUP HELPERS
+
+def codec_setup(tb, family="a", et=True):
+    """Four rates in bank 0, entries of every stream including the transmit one."""
+    tb.open(0)
+    load_rates(tb, 0, family)
+    tb.close()
+    for s in range(2):
+        rate_entries(tb, s, 0)
+    commit_both(tb)
+    tb.set_ctrl(et)
+
+
+def commit_both(tb):
+    tb.write(COMMIT, 3)
+    for s in range(2):
+        tb.active[s] = list(tb.shadow[s])
+        for e in range(16):
+            word = tb.shadow[s][e]
+            if word & 1 and (word >> 1 & 1) == tb.open_bank:
+                tb.open_bank = None
+    tb.poll(COMMIT_STS, 0, 3)
+
+
+def finish(tb, timeout=30000):
+    tb.enc_end(timeout)
+    tb.end(timeout)
+
+
+def encoder_traffic(tb, frames, entries=range(16), errors=(), gaps=False):
+    for _ in range(frames):
+        entry = int(tb.rng.choice(list(entries)))
+        error = None
+        if errors and tb.rng.random() < 0.25:
+            error = str(tb.rng.choice(list(errors)))
+            if error in ("early", "abort"):
+                entry = int(tb.rng.integers(0, 4))
+        gap = int(tb.rng.integers(0, 6)) if gaps and tb.rng.random() < 0.4 else 0
+        tb.enc_frame(entry, error=error, gap=gap)
+
+
+def disable_governor(tb):
+    for s in range(2):
+        tb.write(GOV_THR[s], 0)
+    tb.read(GOV_STS, 8 | 8 << 8, 0xF0F)
+
+
+def model_statistics(tb, phase=None, skip=(stats.BACKPRESSURE,)):
+    """Every counter of the last snapshot against the model's expected frames."""
+    counts = tb.delivered_statistics(phase)
+    for s in range(2):
+        for e in range(16):
+            for k in range(stats.COUNTERS):
+                if k not in skip:
+                    tb.read(stat_addr(s, e, k), counts.read(s, e, k))
+
+
+def model_frames(tb, phase=None):
+    """FRAMES of every set against the model, which holds with governor cuts too."""
+    model_statistics(tb, phase, skip=[k for k in range(stats.COUNTERS) if k != stats.FRAMES])
+
+
+def snapshot(tb):
+    tb.write(STAT_SNAP, 1)
+    tb.cmd("STATALL")
+
+
+# ENCODER TESTS
+
+def t_enc_rates(tb):
+    """Every rate with shortening and puncturing, random output backpressure."""
+    codec_setup(tb)
+    tb.cmd("CWBP 70")
+    tb.enc_hold()
+    for e in range(16):
+        for _ in range(2):
+            tb.enc_frame(e)
+    code = codes.load_code("a", "34", tb.z)
+    tb.enc_frame(0, info=[0] * code.k)
+    tb.enc_frame(0, info=[1] * code.k)
+    tb.enc_release()
+    finish(tb)
+    tb.read(HDR_DROP[1], 0)
+    tb.read(LEN_ERR[1], 0)
+
+
+def t_enc_hdr(tb):
+    """Bad headers are dropped through TLAST and counted against stream 1."""
+    codec_setup(tb)
+    tb.entry(1, 12, 0, 6)
+    for e in (13, 14, 15):
+        tb.invalidate(1, e)
+    tb.commit(1)
+    tb.write(IRQ_STATUS, 0xFF)
+    tb.write(IRQ_ENABLE, 1 << 1)
+    tb.cmd("CWBP 80")
+    drops = 0
+    tb.enc_hold()
+    for rnd in range(3):
+        tb.enc_frame(int(tb.rng.integers(0, 12)))
+        tb.enc_frame(1, stream=0, gap=rnd)
+        tb.enc_frame(int(tb.rng.integers(13, 16)))
+        tb.enc_frame(2)
+        tb.enc_frame(12, error="late" if rnd == 1 else None)
+        tb.enc_frame(0)
+        drops += 3
+    tb.enc_release()
+    finish(tb)
+    tb.read(HDR_DROP[1], drops)
+    tb.read(HDR_DROP[0], 0)
+    tb.read(LEN_ERR[1], 0)
+    tb.read(IRQ_STATUS, 1 << 1)
+    tb.cmd("IRQ 1")
+    tb.write(IRQ_STATUS, 1 << 1)
+    tb.cmd("IRQ 0")
+
+
+def t_enc_len(tb):
+    """Length errors: missing bits encoded as 0, extra beats discarded, len_err on TUSER."""
+    codec_setup(tb)
+    tb.write(IRQ_STATUS, 0xFF)
+    tb.write(IRQ_ENABLE, 1 << 3)
+    tb.cmd("CWBP 80")
+    count = 0
+    tb.enc_hold()
+    for _ in range(2):
+        for error in ("early", "late", "keep_mid", "keep_last", "keep_extra"):
+            entry = int(tb.rng.integers(0, 4 if error == "early" else 16))
+            tb.enc_frame(entry, error=error, gap=int(tb.rng.integers(0, 3)))
+            tb.enc_frame(int(tb.rng.integers(0, 16)))
+            count += 1
+    tb.enc_release()
+    finish(tb)
+    tb.read(LEN_ERR[1], count)
+    tb.read(LEN_ERR[0], 0)
+    tb.read(HDR_DROP[1], 0)
+    tb.read(IRQ_STATUS, 1 << 3)
+    tb.cmd("IRQ 1")
+    tb.write(IRQ_STATUS, 1 << 3)
+    tb.cmd("IRQ 0")
+
+
+def t_enc_abort(tb):
+    """ING_ABORT bit 1 closes an encoder frame as a length error and frees a pending commit."""
+    tb.open(0)
+    load_rates(tb, 0, "a", ("910",))
+    tb.close()
+    tb.open(1)
+    load_rates(tb, 1, "b", ("78",))
+    tb.close()
+    tb.entry(1, 0, 0, 0)
+    tb.entry(1, 1, 0, 0, shorten=64, punct=True)
+    tb.commit(1)
+    tb.enc_hold()
+    tb.enc_frame(0)
+    tb.enc_frame(1, error="abort")
+    tb.enc_release()
+    tb.enc_wait_sent()
+    tb.idle(20)
+    tb.read(COMMIT_STS, 1 << 8 | 1 << 12, 0x3300)
+
+    tb.note("commit pending while the encoder frame is open")
+    tb.entry(1, 0, 1, 0)
+    tb.entry(1, 1, 1, 0, punct=True)
+    tb.write(COMMIT, 2)
+    tb.idle(30)
+    tb.read(COMMIT_STS, 2 | 1 << 8 | 1 << 9 | 1 << 12, 0x3303)
+    tb.write(MCS_SHADOW + 64 + 8, 0x41, err=1)
+    tb.write(CT_WSEL, 0, err=1)
+    tb.write(ING_ABORT, 2)
+    tb.active[1] = list(tb.shadow[1])
+    tb.poll(COMMIT_STS, 0, 2, 200)
+    tb.cw_wait()
+    tb.read(IRQ_STATUS, 1 << 5 | 1 << 3, 1 << 5 | 1 << 3)
+    tb.read(LEN_ERR[1], 1)
+    tb.poll(COMMIT_STS, 0, 1 << 8 | 1 << 12, 2000)
+    tb.open(0)
+    tb.close()
+
+    tb.note("abort of an encoder frame dropped for its header")
+    tb.enc_hold()
+    for _ in range(3):
+        tb.enc_frame(int(tb.rng.integers(0, 2)))
+    tb.enc_frame(5, error="abort")
+    tb.enc_release()
+    tb.enc_wait_sent()
+    tb.idle(10)
+    tb.write(ING_ABORT, 2)
+    tb.enc_hold()
+    tb.enc_frame(0)
+    tb.enc_frame(1)
+    tb.enc_release()
+    finish(tb)
+    tb.read(LEN_ERR[1], 1)
+    tb.read(HDR_DROP[1], 1)
+    tb.read(LEN_ERR[0], 0)
+
+
+def t_enc_bp(tb):
+    """Heavy output backpressure and long output stalls lose nothing."""
+    codec_setup(tb)
+    tb.cmd("CWBP 25")
+    tb.enc_hold()
+    encoder_traffic(tb, 30, gaps=True)
+    tb.enc_release()
+    for _ in range(3):
+        tb.idle(int(tb.rng.integers(100, 300)))
+        tb.cmd("CWHOLD 1")
+        tb.idle(int(tb.rng.integers(200, 500)))
+        tb.cmd("CWHOLD 0")
+    finish(tb, 60000)
+
+
+def t_enc_commit(tb):
+    """Stream 1 commits land at the encoder's frame boundary."""
+    tb.open(0)
+    load_rates(tb, 0, "a", ("910",))
+    tb.close()
+    tb.open(1)
+    load_rates(tb, 1, "b", ("910",))
+    tb.close()
+    tb.entry(1, 0, 0, 0)
+    tb.commit(1)
+    tb.read(IRQ_STATUS, 1 << 5, 1 << 5)
+
+    tb.note("commit written in the middle of an encoder frame")
+    tb.enc_hold()
+    tb.enc_frame(0, pause=(1, 200))
+    tb.enc_release()
+    tb.idle(20)
+    tb.entry(1, 0, 1, 0)
+    tb.write(COMMIT, 2)
+    tb.idle(80)
+    tb.read(COMMIT_STS, 2, 2)
+    tb.enc_wait_sent()
+    tb.active[1] = list(tb.shadow[1])
+    tb.poll(COMMIT_STS, 0, 2, 200)
+    tb.enc_hold()
+    for _ in range(3):
+        tb.enc_frame(0)
+    tb.enc_release()
+    tb.cw_wait()
+
+    tb.note("commit while a first beat waits for the encoder")
+    tb.cmd("CWHOLD 1")
+    first_token = tb.enc_token + 1
+    first_index = tb.cw_count
+    count = 40
+    for _ in range(count):
+        tb.enc_hold()
+        tb.enc_frame(0)
+    tb.cmd(f"ESTEP {first_token} {first_token + count - 1} {first_index} 200")
+    tb.entry(1, 0, 0, 0)
+    tb.write(COMMIT, 2)
+    tb.idle(40)
+    tb.read(COMMIT_STS, 2, 2)
+    tb.active[1] = list(tb.shadow[1])
+    tb.cmd("CWHOLD 0")
+    tb.poll(COMMIT_STS, 0, 2, 5000)
+    tb.enc_hold()
+    for _ in range(4):
+        tb.enc_frame(0)
+    tb.enc_release()
+    finish(tb)
+
+
+def t_enc_wsel(tb):
+    """CT_WSEL of a bank fails while an encoder frame still holds it."""
+    tb.open(0)
+    load_rates(tb, 0, "a", ("910",))
+    tb.close()
+    tb.open(1)
+    load_rates(tb, 1, "b", ("78",))
+    tb.close()
+    tb.entry(1, 0, 0, 0)
+    tb.commit(1)
+    tb.cmd("CWHOLD 1")
+    tb.enc_hold()
+    tb.enc_frame(0)
+    tb.enc_release()
+    tb.enc_wait_sent()
+    tb.idle(20)
+    tb.read(COMMIT_STS, 1 << 8 | 1 << 12, 0x3333)
+    tb.write(CT_WSEL, 0, err=1)
+
+    tb.note("bank 0 referenced but no longer active")
+    tb.entry(1, 0, 1, 0)
+    tb.commit(1)
+    tb.read(COMMIT_STS, 1 << 9 | 1 << 12, 0x3333)
+    tb.write(CT_WSEL, 0, err=1)
+    tb.read(CT_WSEL, 2)
+    tb.cmd("CWHOLD 0")
+    tb.cw_wait()
+    tb.poll(COMMIT_STS, 1 << 9, 0x3333, 2000)
+    tb.open(0)
+    tb.read(CT_WSEL, 0)
+    tb.close()
+    tb.write(CT_WSEL, 1, err=1)
+    tb.enc_hold()
+    for _ in range(3):
+        tb.enc_frame(0)
+    tb.enc_release()
+    finish(tb)
+
+
+def t_enc_reset(tb):
+    """Reset with the encoder idle, in mid-frame and with its output held, then a first beat."""
+    codec_setup(tb)
+    tb.cmd("CWBP 100")
+    tb.enc_hold()
+    encoder_traffic(tb, 4)
+    tb.enc_release()
+    tb.cw_wait()
+
+    tb.note("reset with the encoder idle")
+    tb.reset(4)
+    tb.read(CT_WSEL, 2)
+    tb.read(MCS_ACTIVE + 64, 0)
+    tb.read(COMMIT_STS, 0)
+    codec_setup(tb)
+    tb.enc_hold()
+    encoder_traffic(tb, 3)
+    tb.enc_release()
+    tb.cw_wait()
+
+    tb.note("reset in the middle of an encoder frame")
+    tb.enc_hold()
+    tb.enc_frame(0, pause=(1, 400))
+    tb.enc_frame(1)
+    tb.enc_release()
+    tb.idle(40)
+    tb.reset(3)
+    tb.read(HDR_DROP[1], 0)
+    tb.read(LEN_ERR[1], 0)
+    codec_setup(tb)
+    tb.enc_hold()
+    encoder_traffic(tb, 3)
+    tb.enc_release()
+    tb.cw_wait()
+
+    tb.note("reset with coded frames held at the output")
+    tb.cmd("CWHOLD 1")
+    tb.enc_hold()
+    encoder_traffic(tb, 6)
+    tb.enc_release()
+    tb.idle(300)
+    first = tb.enc_hold()
+    tb.enc_release(first)
+    tb.reset(3)
+    tb.cmd("CWHOLD 0")
+    tb.cmd("EFIRST")
+    # The first beat after reset meets an empty map, so its frame is dropped
+    tb.enc_frame(0, token=first)
+    tb.enc_wait_sent()
+    tb.idle(10)
+    tb.read(HDR_DROP[1], 1)
+    tb.read(IRQ_STATUS, 1 << 1, 1 << 1)
+
+    tb.note("traffic after the resets")
+    codec_setup(tb)
+    tb.cmd("CWBP 70")
+    tb.enc_hold()
+    encoder_traffic(tb, 8)
+    tb.enc_release()
+    finish(tb)
+
+
+def t_enc_tput(tb, frames=120):
+    """Rate 9/10 with no shortening: five cycles a frame with the output always ready."""
+    tb.open(0)
+    load_rates(tb, 0, "a", ("910",))
+    tb.close()
+    tb.entry(1, 0, 0, 0)
+    tb.commit(1)
+    tb.cmd("CWBP 100")
+
+    tb.note("source paced at the output rate")
+    tb.cmd("EMARK")
+    tb.enc_hold()
+    for _ in range(frames):
+        tb.enc_frame(0, gap=2)
+    tb.enc_release()
+    tb.enc_end(20000 + 10 * frames)
+    tb.cmd("ETPUT 0 1000000")
+
+    tb.note("source back to back")
+    tb.cmd("EMARK")
+    tb.enc_hold()
+    for _ in range(frames):
+        tb.enc_frame(0)
+    tb.enc_release()
+    tb.enc_end(20000 + 10 * frames)
+    tb.cmd("ETPUT 1000000 0")
+    tb.end()
+
+
+def t_enc_tput_long(tb):
+    t_enc_tput(tb, 2000)
+
+
+def t_codec_load(tb, frames=240):
+    """Rate 3/4 with the decoder and the encoder both at full load."""
+    tb.open(0)
+    load_rates(tb, 0, "a", ("34",))
+    tb.close()
+    tb.entry(0, 0, 0, 0)
+    tb.entry(1, 0, 0, 0)
+    commit_both(tb)
+    tb.set_ctrl(True)
+    tb.cmd("GOV 1")
+    tb.backpressure(100, 0, 0)
+    tb.cmd("CWBP 100")
+    tb.cmd("EMARK")
+    tb.hold(0)
+    tb.enc_hold()
+    for _ in range(frames):
+        tb.frame(0, 0, "awgn", float(tb.rng.uniform(4.5, 5.5)))
+    for _ in range(frames * 2):
+        tb.enc_frame(0)
+    tb.release(0)
+    tb.enc_release()
+    finish(tb, 60000)
+    tb.cmd("TPUT 0 0")
+    tb.cmd("ETPUT 1000000 0")
+
+
+# STATISTICS TESTS
+
+def mixed_traffic(tb, frames, errors=True):
+    """Good frames with header and length errors on every port, at mixed SNR."""
+    for port in range(tb.ports):
+        for _ in range(frames):
+            pick = tb.rng.random()
+            if errors and pick < 0.1:
+                tb.frame(port, int(tb.rng.integers(13, 16)), "random")
+            elif errors and pick < 0.2:
+                kind = str(tb.rng.choice(["early", "late", "keep_mid", "keep_last", "keep_extra"]))
+                entry = int(tb.rng.integers(0, 4 if kind == "early" else 13))
+                tb.frame(port, entry, "awgn", 3.0, error=kind)
+            else:
+                tb.frame(port, int(tb.rng.integers(0, 13)), "awgn",
+                         float(tb.rng.uniform(1.0, 5.0)))
+
+
+def stat_invalidate(tb):
+    for s in range(2):
+        for e in (13, 14, 15):
+            tb.invalidate(s, e)
+    commit_both(tb)
+
+
+def t_stat_mixed(tb):
+    """Every counter of a mixed run against the testbench's counts, with snapshots under traffic."""
+    codec_setup(tb)
+    stat_invalidate(tb)
+    tb.cmd("GOV 1")
+    tb.note("counts read 0 before the first snapshot")
+    tb.cmd("STATALL")
+    tb.backpressure(60, 150, 40)
+    tb.cmd("CWBP 60")
+    for half, et in enumerate((True, False)):
+        tb.set_ctrl(et)
+        base = tb.exp_count[0]
+        for p in range(tb.ports):
+            tb.hold(p)
+        mixed_traffic(tb, 30)
+        if tb.build == "trx":
+            tb.enc_hold()
+            encoder_traffic(tb, 20, entries=range(13), errors=("early", "late", "keep_mid"))
+            tb.enc_frame(14)
+            tb.enc_release()
+        for p in range(tb.ports):
+            tb.release(p)
+        tb.cmd(f"WAIT_OUT 0 {base + 8} 40000")
+        tb.note(f"snapshot under traffic, half {half}")
+        snapshot(tb)
+        tb.idle(int(tb.rng.integers(50, 300)))
+        snapshot(tb)
+        for p in range(tb.ports):
+            tb.wait_sent(p)
+    if tb.build == "trx":
+        tb.enc_end()
+    tb.end()
+    tb.note("snapshot after the run")
+    snapshot(tb)
+    model_frames(tb)
+    tb.cmd(f"STATMIN 1 {stats.BACKPRESSURE}")
+    tb.cmd(f"STATMIN 1 {stats.PARITY_FAIL}")
+    tb.cmd(f"STATMIN 100 {stats.FRAMES}")
+    tb.note("no event since the last snapshot")
+    snapshot(tb)
+
+
+def t_stat_window(tb):
+    """Windowed mean iteration counts and every counter against the model, governor off."""
+    codec_setup(tb)
+    stat_invalidate(tb)
+    disable_governor(tb)
+    tb.write(IRQ_STATUS, 0xFF)
+    tb.write(IRQ_ENABLE, 1 << 6)
+    window_streams = streams(tb)
+    windows = [stats.Window(), stats.Window()]
+    delivered = [0, 0]
+
+    def apply(log2n):
+        word = log2n[0] | log2n[1] << 8
+        tb.write(WIN_CFG, word)
+        tb.read(WIN_CFG, word)
+        for s in range(2):
+            windows[s].configure(log2n[s])
+
+    def run(frames, et):
+        tb.set_ctrl(et)
+        for p in range(tb.ports):
+            tb.hold(p)
+        traffic(tb, frames, entries=range(13), ebn0=(1.0, 4.5))
+        for p in range(tb.ports):
+            tb.release(p)
+        for _ in range(4):
+            tb.idle(int(tb.rng.integers(50, 200)))
+            for s in window_streams:
+                tb.cmd(f"PRINT win_mean{s}_under_traffic {WIN_MEAN[s]:x}")
+        tb.end()
+        completed = False
+        for s in window_streams:
+            counts = tb.iteration_counts(s)
+            for it in counts[delivered[s]:]:
+                completed |= windows[s].deliver(it) and s == 0
+            delivered[s] = len(counts)
+            tb.read(WIN_MEAN[s], windows[s].value)
+        return completed
+
+    tb.backpressure(80, 0, 0)
+    tb.note("windows of 4 and 8 frames")
+    apply((2, 3))
+    if run(30, True):
+        tb.read(IRQ_STATUS, 1 << 6, 1 << 6)
+        tb.cmd("IRQ 1")
+        tb.write(IRQ_STATUS, 0xC0)
+        tb.cmd("IRQ 0")
+    tb.note("restart with windows of 1 and 2 frames")
+    apply((0, 1))
+    run(9, False)
+    tb.note("a window of 4096 frames does not complete")
+    apply((12, 12))
+    run(6, True)
+    tb.write(WIN_CFG, 13, err=1)
+    tb.write(WIN_CFG, 13 << 8, err=1)
+    tb.write(WIN_CFG, 1 << 4, err=1)
+    tb.read(WIN_CFG, 12 | 12 << 8)
+    tb.write(STAT_SNAP, 1)
+    model_statistics(tb)
+    tb.cmd("STATALL")
+    tb.cmd("WINSUM")
+
+
+def t_stat_stall(tb):
+    """Egress stall with every port stalled, then one-beat frames back to back with errors."""
+    tb.open(0)
+    load_rates(tb, 0, "a", ("45", "34", "910"))
+    tb.close()
+    z = tb.z
+    for s in range(2):
+        tb.entry(s, 0, 0, 0, shorten=16 * z, punct=True)
+        tb.entry(s, 1, 0, 1, shorten=16 * z)
+        tb.entry(s, 2, 0, 2)
+        tb.entry(s, 3, 0, 1, shorten=16 * z, max_iter=2)
+    commit_both(tb)
+    tb.set_ctrl(True)
+    tb.cmd("GOV 1")
+
+    tb.note("egress stalled until every port stalls")
+    tb.cmd("HOLD 1")
+    tb.cmd("CWHOLD 1")
+    for p in range(tb.ports):
+        tb.hold(p)
+        for _ in range(110 if tb.ports == 1 else 80):
+            tb.frame(p, int(tb.rng.integers(0, 4)), "awgn", float(tb.rng.uniform(2.0, 5.0)))
+        tb.release(p)
+    if tb.build == "trx":
+        tb.enc_hold()
+        encoder_traffic(tb, 30, entries=range(4))
+        tb.enc_release()
+    tb.idle(3000)
+    for p in range(tb.ports):
+        tb.cmd(f"WAIT_STALL {p} 100")
+    snapshot(tb)
+    tb.cmd("CWHOLD 0")
+    tb.backpressure(100, 0, 0)
+    tb.cmd("HOLD 0")
+    tb.idle(int(tb.rng.integers(30, 120)))
+    snapshot(tb)
+    if tb.build == "trx":
+        tb.enc_end(60000)
+    tb.end(60000)
+    snapshot(tb)
+
+    tb.note("one-beat frames with errors after a stall")
+    for s in range(2):
+        for e in (13, 14, 15):
+            tb.invalidate(s, e)
+    commit_both(tb)
+    tb.cmd("HOLD 1")
+    tb.backpressure(100, 0, 0)
+    tb.cmd("CWBP 50")
+    for p in range(tb.ports):
+        tb.hold(p)
+        for i in range(60):
+            pick = tb.rng.random()
+            if pick < 0.1:
+                tb.frame(p, 13, "random")
+            elif pick < 0.2:
+                tb.frame(p, int(tb.rng.integers(0, 2)), "awgn", 3.0,
+                         error=str(tb.rng.choice(["late", "keep_last", "keep_extra"])))
+            else:
+                tb.frame(p, int(tb.rng.choice([0, 1, 3])), "awgn", float(tb.rng.uniform(3.0, 6.0)))
+        tb.release(p)
+    if tb.build == "trx":
+        tb.enc_hold()
+        encoder_traffic(tb, 30, entries=[0, 1, 3, 13], errors=("late", "keep_last"))
+        tb.enc_release()
+    tb.idle(2500)
+    tb.cmd("HOLD 0")
+    for _ in range(3):
+        tb.idle(int(tb.rng.integers(20, 100)))
+        snapshot(tb)
+    tb.backpressure(70, 50, 10)
+    if tb.build == "trx":
+        tb.enc_end(60000)
+    tb.end(60000)
+    snapshot(tb)
+    model_frames(tb)
+    tb.cmd(f"STATMIN 1 {stats.BACKPRESSURE}")
+
+
+# REGISTER TESTS
+
+def rw_registers(tb):
+    """Address, reset value, a legal random value and illegal values of every RW register."""
+    cores = tb.cores
+    rsv_core = cores * SLOTS // 2
+    rng = tb.rng
+
+    def pick(low, high):
+        return int(rng.integers(low, high + 1))
+
+    gov_thr = [sum(pick(0, 16) << 8 * i for i in range(4)) for _ in range(2)]
+    gov_lim = [sum(pick(0, 8) << 4 * i for i in range(4)) | pick(0, 15) << 16
+               for _ in range(2)]
+    table = [
+        (CTRL, 0, 1, [2, 1 << 31]),
+        (IRQ_ENABLE, 0, int(rng.integers(1, 256)), [0x100, 1 << 31]),
+        (CORE_PARK, 0, int(rng.integers(1, 1 << cores)), [1 << cores] if cores < 32 else []),
+        (GOV_THR[0], GOV_THR_RESET, gov_thr[0], [17, 17 << 24, 1 << 5, 1 << 31]),
+        (GOV_THR[1], GOV_THR_RESET, gov_thr[1], [31 << 8, 1 << 7]),
+        (GOV_LIM[0], GOV_LIM_RESET, gov_lim[0], [9, 9 << 12, 15 << 4, 1 << 20]),
+        (GOV_LIM[1], GOV_LIM_RESET, gov_lim[1], [9 << 8, 1 << 31]),
+        (DISP_WEIGHT, 1 | 1 << 8, pick(1, 15) | pick(1, 15) << 8, [0, 1, 1 << 8, 1 << 4 | 0x101]),
+        (RSV_LBUF, 4 | 4 << 8, pick(0, 8) | pick(0, 8) << 8, [9, 9 << 8, 1 << 5]),
+        (RSV_CORE, 8 | 8 << 8, pick(0, rsv_core) | pick(0, rsv_core) << 8,
+         [rsv_core + 1, (rsv_core + 1) << 8, 1 << 6]),
+        (RSV_ROB, 16 | 16 << 8, pick(0, ROB_DEPTH // 2) | pick(0, ROB_DEPTH // 2) << 8,
+         [ROB_DEPTH // 2 + 1, (ROB_DEPTH // 2 + 1) << 8, 1 << 7]),
+        (WIN_CFG, 6 | 6 << 8, pick(0, 12) | pick(0, 12) << 8, [13, 15 << 8, 1 << 4]),
+    ]
+    return table
+
+
+RO_REGISTERS = [(COMMIT_STS, 0), (HDR_DROP[0], 0), (HDR_DROP[1], 0), (LEN_ERR[0], 0),
+                (LEN_ERR[1], 0), (CORE_STS, 0), (LBUF_OCC, 0), (ROB_OCC, 0),
+                (GOV_STS, 8 | 8 << 8), (WIN_MEAN[0], 0), (WIN_MEAN[1], 0)]
+
+
+def t_regs_all(tb):
+    """Reset value and access type of every register, and an access right after reset."""
+    table = rw_registers(tb)
+    tb.note("reset values")
+    tb.read(ID, id_value(tb))
+    for addr, reset, _, _ in table:
+        tb.read(addr, reset)
+    for addr, reset in RO_REGISTERS:
+        tb.read(addr, reset)
+    for addr in (CT_WSEL, COMMIT, ING_ABORT, IRQ_STATUS, STAT_SNAP):
+        tb.read(addr, 2 if addr == CT_WSEL else 0)
+    for s in range(2):
+        for e in (0, 7, 15):
+            for k in range(stats.COUNTERS):
+                tb.read(stat_addr(s, e, k), 0)
+
+    tb.note("read and write")
+    for addr, reset, value, bad in table:
+        tb.write(addr, value)
+        tb.read(addr, value)
+        for word in bad:
+            tb.write(addr, word, err=1)
+        tb.read(addr, value)
+        tb.cmd(f"WS {addr:x} {reset:x} 7 1")
+        tb.read(addr, value)
+
+    tb.note("read-only, write-only and unmapped")
+    for addr, reset in RO_REGISTERS + [(ID, id_value(tb))]:
+        tb.write(addr, reset ^ 1, err=1)
+    tb.read(ID, id_value(tb))
+    tb.write(STAT_SNAP, 2, err=1)
+    tb.write(STAT_SNAP, 1)
+    tb.read(STAT_SNAP, 0)
+    tb.write(stat_addr(0, 0, 0), 1, err=1)
+    for addr in (stat_addr(0, 0, 13), stat_addr(0, 3, 15), stat_addr(1, 15, 13), 0x1800, 0x0074,
+                 0x00FC, 0x1002):
+        tb.read(addr, 0, 0, err=1)
+        tb.write(addr, 0, err=1)
+    tb.read(stat_addr(1, 15, 12), 0)
+
+    tb.note("an access in the first cycle after reset")
+    tb.reset(3)
+    addr, reset, _, _ = table[3]
+    tb.read(addr, reset)
+    for addr, reset, _, _ in table:
+        tb.read(addr, reset)
+    tb.read(GOV_STS, 8 | 8 << 8, 0xF0F)
+    tb.reset(3)
+    tb.write(GOV_LIM[1], 0x12345)
+    tb.read(GOV_LIM[1], 0x12345)
+    tb.reset(2)
+    tb.read(stat_addr(0, 0, 0), 0)
+    tb.read(GOV_LIM[1], GOV_LIM_RESET)
+    tb.cmd("IRQ 0")
+    tb.end()
+
+
+def t_stat_reset(tb):
+    """Reset ends the interval with no snapshot, so every count reads 0 again."""
+    codec_setup(tb)
+    tb.backpressure(70, 0, 0)
+    tb.hold(0)
+    traffic(tb, 12, entries=range(4))
+    if tb.build == "trx":
+        tb.enc_hold()
+        encoder_traffic(tb, 6, entries=range(4))
+        tb.enc_release()
+    tb.release(0)
+    if tb.ports > 1:
+        tb.release(1)
+    if tb.build == "trx":
+        tb.enc_end()
+    tb.end()
+    snapshot(tb)
+    model_frames(tb)
+    tb.cmd(f"STATMIN 12 {stats.FRAMES}")
+    tb.write(WIN_CFG, 1 | 2 << 8)
+    tb.reset(3)
+    tb.cmd("STATALL")
+    tb.read(stat_addr(0, 0, 0), 0)
+    tb.read(WIN_CFG, 6 | 6 << 8)
+    tb.read(WIN_MEAN[0], 0)
+    tb.write(STAT_SNAP, 1)
+    tb.cmd("STATALL")
+    tb.end()
+
+
+def t_hdr_wait(tb):
+    """A bad-header first beat waits for a buffer slot like a good one."""
+    tb.open(0)
+    load_rates(tb, 0, "a", ("910",))
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0)
+    commit_all(tb)
+    tb.set_ctrl(True)
+    port = 0
+    stream = tb.port_stream(port)
+    tb.cmd("HOLD 1")
+    first_token = tb.token[port] + 1
+    first_index = tb.exp_count[stream]
+    count = 140
+    for _ in range(count):
+        tb.hold(port)
+        tb.frame(port, 5, "random")
+        tb.frame(port, 0, "awgn", 4.0)
+    tb.cmd(f"STEP {port} {first_token} {first_token + count - 1} {first_index}")
+    tb.idle(100)
+    tb.cmd(f"STEPDROP {port}")
+    tb.cmd("HOLD 0")
+    tb.end()
+    tb.read(LEN_ERR[stream], 0)
+
+
+TESTS = {
+    "enc_rates": t_enc_rates,
+    "enc_hdr": t_enc_hdr,
+    "enc_len": t_enc_len,
+    "enc_abort": t_enc_abort,
+    "enc_bp": t_enc_bp,
+    "enc_commit": t_enc_commit,
+    "enc_wsel": t_enc_wsel,
+    "enc_reset": t_enc_reset,
+    "enc_tput": t_enc_tput,
+    "enc_tput_long": t_enc_tput_long,
+    "codec_load": t_codec_load,
+    "stat_mixed": t_stat_mixed,
+    "stat_window": t_stat_window,
+    "stat_stall": t_stat_stall,
+    "stat_reset": t_stat_reset,
+    "regs_all": t_regs_all,
+    "hdr_wait": t_hdr_wait,
+}
