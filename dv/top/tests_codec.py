@@ -783,7 +783,8 @@ def t_hdr_wait(tb):
     tb.cmd("HOLD 1")
     first_token = tb.token[port] + 1
     first_index = tb.exp_count[stream]
-    count = 140
+    # STEP sees one frame finish per pair, so the pairs must outnumber twice the frames in flight
+    count = 240
     for _ in range(count):
         tb.hold(port)
         tb.frame(port, 5, "random")
