@@ -38,7 +38,9 @@ folder, and the bench reads them at time 0.
   the model's encoder output for the frame: the transmitted bits under TKEEP,
   TKEEP, TLAST and TUSER ({len_err, stream, entry}). The generator applies the
   length-error rules to the information bits before it encodes them.
-- The statistics monitor keeps its own copy of every counter. A port counts
+- The statistics monitor keeps its own copy of every counter, and
+  ``btn_model.stats`` gives the same counters and windowed means from the
+  model's expected frames. A port counts
   the cycles with TVALID high and TREADY low and adds them to the entry of
   its frame when the frame's TLAST is accepted or an ING_ABORT write closes
   it. Delivered frames are counted from the egress TUSER (which the
@@ -343,11 +345,19 @@ Known failures
 Test                   Reason
 =====================  ========================================================
 reset_first_setup      The access phase in the first cycle after reset takes
-                       one wait state on CTRL and ID, where registers outside
-                       the code table answer with none. The specification does
-                       not say whether a setup phase in reset must be seen.
+                       one wait state on CTRL and ID, where the specification
+                       asks for none.
 egress_alt_stagger     At Z = 16 the first two frames after the release come
                        from stream 1 in the first and third rounds, while
                        stream 0 has had frames ready for 1,500 cycles. The
                        same test passes at Z = 64.
+hdr_wait               The held first beat is a good header that follows a
+                       bad one, so the bad header was taken with no buffer
+                       slot free (HDR_DROP 89 after 177 frames at Z = 16).
+enc_*, codec_load      No encoder is built, so the encoder input never takes
+                       a beat.
+stat_*                 No statistics block is built, so the STAT registers
+                       answer with PSLVERR.
+regs, irq,             The new registers are not built, so their addresses
+init_states, regs_all  answer with PSLVERR and IRQ_ENABLE keeps six bits.
 =====================  ========================================================
