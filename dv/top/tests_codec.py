@@ -225,10 +225,10 @@ def t_enc_bp(tb):
 def t_enc_commit(tb):
     """Stream 1 commits land at the encoder's frame boundary."""
     tb.open(0)
-    load_rates(tb, 0, "a", ("910",))
+    load_rates(tb, 0, "a", ("910", "45"))
     tb.close()
     tb.open(1)
-    load_rates(tb, 1, "b", ("910",))
+    load_rates(tb, 1, "b", ("910", "45"))
     tb.close()
     tb.entry(1, 0, 0, 0)
     tb.commit(1)
@@ -240,6 +240,8 @@ def t_enc_commit(tb):
     tb.enc_release()
     tb.idle(20)
     tb.entry(1, 0, 1, 0)
+    # Entry 1 has one input beat, so the encoder can only stall on a first beat
+    tb.entry(1, 1, 1, 1, shorten=16 * tb.z)
     tb.write(COMMIT, 2)
     tb.idle(80)
     tb.read(COMMIT_STS, 2, 2)
@@ -247,8 +249,8 @@ def t_enc_commit(tb):
     tb.active[1] = list(tb.shadow[1])
     tb.poll(COMMIT_STS, 0, 2, 200)
     tb.enc_hold()
-    for _ in range(3):
-        tb.enc_frame(0)
+    for e in (0, 1, 0):
+        tb.enc_frame(e)
     tb.enc_release()
     tb.cw_wait()
 
@@ -259,9 +261,9 @@ def t_enc_commit(tb):
     count = 40
     for _ in range(count):
         tb.enc_hold()
-        tb.enc_frame(0)
+        tb.enc_frame(1)
     tb.cmd(f"ESTEP {first_token} {first_token + count - 1} {first_index} 200")
-    tb.entry(1, 0, 0, 0)
+    tb.entry(1, 1, 0, 1, shorten=16 * tb.z)
     tb.write(COMMIT, 2)
     tb.idle(40)
     tb.read(COMMIT_STS, 2, 2)
@@ -270,7 +272,7 @@ def t_enc_commit(tb):
     tb.poll(COMMIT_STS, 0, 2, 5000)
     tb.enc_hold()
     for _ in range(4):
-        tb.enc_frame(0)
+        tb.enc_frame(1)
     tb.enc_release()
     finish(tb)
 
@@ -278,12 +280,13 @@ def t_enc_commit(tb):
 def t_enc_wsel(tb):
     """CT_WSEL of a bank fails while an encoder frame still holds it."""
     tb.open(0)
-    load_rates(tb, 0, "a", ("910",))
+    load_rates(tb, 0, "a", ("45",))
     tb.close()
     tb.open(1)
     load_rates(tb, 1, "b", ("78",))
     tb.close()
-    tb.entry(1, 0, 0, 0)
+    # One input beat, so the frame is taken in whole while its output is held
+    tb.entry(1, 0, 0, 0, shorten=16 * tb.z)
     tb.commit(1)
     tb.cmd("CWHOLD 1")
     tb.enc_hold()
