@@ -1495,8 +1495,9 @@ module btn_top_tb;
         $display("FIGURE enc_frames %0d", enc_tlasts);
         $display("FIGURE enc_stalls_after_first_frame %0d", enc_stalls);
         $display("FIGURE cw_beats %0d", cw_beats);
-        $display("FIGURE cw_cycles_first_to_last_beat %0d", cw_last_cycle - cw_first + 1);
+        $display("FIGURE cw_cycles_first_to_last_beat %0d", gaps + cw_beats);
         $display("FIGURE cw_gaps %0d", gaps);
+        if (cw_beats == 0 || enc_tlasts == 0) fail("no encoder frame since the mark");
         if (enc_stalls > a)
           fail(
               $sformatf(
@@ -1547,10 +1548,10 @@ module btn_top_tb;
       "STATALL": begin
         int nonzero = 0;
         for (int s = 0; s < 2; s++) for (int e = 0; e < 16; e++) stat_check(s, e, nonzero);
-        $display(
-            "FIGURE stat_snapshot %0d frames %0d parity_fail %0d corrected %0d gov_cut %0d backpressure %0d nonzero %0d",
-            snapshots, stat_total(STAT_FRAMES), stat_total(STAT_PARITY_FAIL), stat_total(
-            STAT_CORRECTED), stat_total(STAT_GOV_CUT), stat_total(STAT_BACKPRESSURE), nonzero);
+        $display("FIGURE stat_snapshots %0d frames %0d parity_fail %0d corrected %0d", snapshots,
+                 stat_total(STAT_FRAMES), stat_total(STAT_PARITY_FAIL), stat_total(STAT_CORRECTED));
+        $display("FIGURE stat_gov_cut %0d backpressure %0d nonzero %0d", stat_total(STAT_GOV_CUT),
+                 stat_total(STAT_BACKPRESSURE), nonzero);
       end
       "STATMIN": begin
         // The snapshot has at least a counts of counter b, so a test cannot pass on an idle run
