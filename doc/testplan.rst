@@ -150,11 +150,11 @@ enc_abort           An encoder frame stops mid-frame with a stream 1 commit
 enc_bp              The coded output ready 25% of the time, three holds of up
                     to 500 cycles, gaps at the source.
 enc_commit          A commit written in the middle of an encoder frame lands
-                    at its TLAST. With the coded output held, frames are
-                    released one at a time until a first beat has waited 200
-                    cycles, and a commit then must not land before that
+                    at its TLAST. With the coded output held, one-beat frames
+                    are released one at a time until a first beat has waited
+                    200 cycles, and a commit then must not land before that
                     frame's TLAST, which keeps the old map.
-enc_wsel            CT_WSEL of bank 0 fails while a held encoder frame
+enc_wsel            CT_WSEL of bank 0 fails while a held one-beat encoder frame
                     references it, before and after the commit that leaves
                     the bank inactive, and succeeds once the frame is sent.
 enc_reset           Reset with the encoder idle, in the middle of a frame,
