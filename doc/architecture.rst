@@ -23,19 +23,25 @@ Unit        Job
 ==========  ==================================================================
 btn_top     Wires the units for either build
 btn_csr     APB4 slave, control and status registers, MCS shadow maps,
-            interrupt
+            governor, dispatch and window settings, interrupt
 btn_ctab    Code-table banks, code settings, write checks, bank references,
             active maps and commit landing
 btn_ing     One per LLR port: header lookup, length checks, saturation,
             insertion, realignment into 8Z-LLR words
 btn_lbuf    16 frame slots in two 1R1W banks by word parity, slot allocation,
             per-stream arrival FIFOs and occupancy
-btn_disp    Picks the next frame, a core slot and a ROB entry, and streams the
-            frame and its rows over the load bus
+btn_disp    Picks the next frame by weighted round robin with per-stream
+            reserves, a core slot and a ROB entry, and streams the frame and
+            its rows over the load bus
+btn_gov     Per-stream iteration limit from the stream's buffer occupancy
 btn_core    Layered offset min-sum with four interleaved frame slots
 btn_cnu     Z check nodes of up to 32 inputs, two pipeline stages
 btn_rob     Completion arbiter, result storage, in-order delivery per stream,
             bank reference release, egress packing
+btn_stat    Counters per stream and MCS entry in two-bank RAMs, the counter
+            snapshot and the windowed mean iteration count
+btn_enc     TRX only: systematic encoder of stream 1, with its own copy of
+            the code table
 ==========  ==================================================================
 
 Internal buses
@@ -45,13 +51,41 @@ Ingress to lbuf
 ~~~~~~~~~~~~~~~
 
 The lbuf offers each ingress port a free slot (``o_alloc_valid``,
-``o_alloc_slot``). The ingress takes it with ``i_alloc_take`` in the cycle of
-header acceptance. Port 0 is offered the lowest free slot and port 1 the
+``o_alloc_slot``). Port 0 is offered the lowest free slot and port 1 the
 highest, so both can take one in the same cycle. Words are written with a
 valid/ready handshake, one word a cycle. ``i_wr_last`` marks word 4 and
 carries the frame descriptor, and the frame enters the arrival FIFO of its
 stream in that cycle. In RX2 the two ports share the write port through a
 round-robin arbiter.
+
+TREADY of an LLR port is a flop. Each ingress checks the header and the length
+of a beat at the port and places the beats of good frames in a two-entry FIFO
+in front of the word builder, so a beat accepted on the previous cycle's
+prediction always has room. The flop is set for the next cycle when:
+
+- the port will be between frames, the FIFO will have room, and a slot is
+  offered now that is neither taken now nor owed to a first beat still in the
+  FIFO
+- the port will be inside a good frame and the FIFO will have room
+- the port will be discarding a bad header's beats or a late TLAST
+
+It is cleared for the next cycle when ``i_abort_next`` is high and a frame will
+be in progress, so no beat is accepted in the cycle of the abort write. The
+reset value is 1, because every slot is free and the FIFO is empty in the
+first cycle after reset.
+
+The header acceptance (bank reference, HDR_ERR, ET_EN sample) happens at the
+port. The slot is taken with ``i_alloc_take`` one cycle or more later, when the
+first beat leaves the FIFO, and the first beat waits there while no slot is
+offered. An abort marks the newest queued beat of the frame as its end, or
+closes the word builder's frame directly when the FIFO holds none.
+``o_first_wait`` is high while the port is between frames with TVALID high,
+for the lbuf's slot reserves.
+
+The prediction assumes that a slot offered to a port and not taken is still
+offered to it in the next cycle. The present lbuf offers a lone free slot to
+the two RX2 ports in turn, so there a predicted first beat can wait a cycle or
+two in the FIFO, and TREADY falls once the FIFO is full.
 
 Lbuf to dispatch
 ~~~~~~~~~~~~~~~~
@@ -104,6 +138,91 @@ unloads its lowest-numbered finished slot. The flipped-bit count is valid on
 beat 2 only, because its sum finishes one cycle after the last read. The
 other status fields hold on all three beats.
 
+Dispatch
+--------
+
+The oldest buffered frame of each stream waits in a stage register of its
+own, with its load-bus settings and its ROB allocation word already looked
+up. A dispatch decision is taken only from registers:
+
+- the staged frames
+- a core slot candidate, found one cycle earlier by the search from the core
+  after the last one loaded
+- per-stream flags saying that the reserves allow a core slot and a ROB entry,
+  also one cycle old
+
+The decision is registered before it allocates the ROB entry and starts the
+reads, so the park bits and the ROB's ready never reach the ROB in the same
+cycle. Decisions are at least three cycles apart, which is the rate of the
+load bus, and this spacing lets the candidate and the flags lag by a cycle
+without a slot or an entry being given out twice.
+
+=========  ================================================================
+Cycle      Step
+=========  ================================================================
+t          Decision: stream, core and slot
+t + 1      ROB allocation and tag
+t + 2      First buffer and row read (reads in t + 2 to t + 4)
+t + 4      First load beat at the dispatcher (beats in t + 4 to t + 6)
+=========  ================================================================
+
+The dispatcher records the stream of a core slot at the decision. The slot
+counts for that stream from then until ``o_slot_free`` rises after its unload.
+Each cycle the slots held per stream, the open slots of unparked cores and
+half of the unparked slots are counted into registers.
+
+Weighted round robin
+~~~~~~~~~~~~~~~~~~~~
+
+We keep the stream whose turn it is and the frames it has taken in the turn.
+A stream is eligible when its frame is staged and both reserve flags allow
+it. The dispatcher takes the stream of the turn when it is eligible and the
+other stream otherwise. A dispatch of the other stream ends the turn and
+counts as the first frame of the other stream's turn. The turn passes once
+the count reaches the stream's weight. In TRX only stream 0 is ever
+eligible.
+
+Reserves
+~~~~~~~~
+
+A stream may take a unit while the free units exceed the other stream's
+unmet reserve. The three resources are checked in two places:
+
+==============  ====================  ===================  =====================
+Resource        Free units            Held by a stream     Stream waiting
+==============  ====================  ===================  =====================
+Buffer slots    free slots            slots (LBUF_OCC)     port offers a first
+                                                           beat
+Core slots      open slots of         decision to slot     frame staged or
+                unparked cores        free                 buffered
+ROB entries     ROB_DEPTH minus       allocation to free   frame staged or
+                entries held                               buffered
+==============  ====================  ===================  =====================
+
+The buffer reserve gates the lbuf's slot offer to a port. Its flag is
+registered from the occupancy after the cycle's takes and releases, so it is
+exact in the next cycle. The core-slot reserve counts at most half of the
+unparked slots, and with that cap both streams can be blocked only when no
+slot is free.
+
+Iteration governor
+------------------
+
+Each stream has four step flags. A flag is set in a cycle in which the
+stream's occupancy is at least the step's threshold and the dispatcher
+reports ``o_core_wait`` for the stream, and it is cleared when the occupancy
+plus the hysteresis falls below the threshold. A threshold of 0 clears the
+flag. The limit is the smallest limit of the set flags, or 8, and it is
+registered from the flags' next state, so an occupancy change shows at
+``o_limit`` one cycle later. Every core reads the limit of the slot's stream
+in the P4 cycle of an iteration's last layer.
+
+``o_core_wait`` is registered in the dispatcher. It is set while the stream's
+frame is staged, no slot of an unparked core is open and the stream's ROB
+flag is set. Waiting for the load bus, the other stream's turn or reserve, or
+a ROB entry therefore never lowers the limit. When every core is parked,
+frames do wait for a core slot, so the limit falls once the buffer fills.
+
 Core pipeline
 -------------
 
@@ -128,3 +247,307 @@ acceptance. The ROB pulses ``o_ref_dec`` when a frame's result is written. The
 ingress reports ``o_in_frame`` (a frame in progress or a first beat offered)
 and ``o_frame_end`` (a TLAST accepted or an abort), which the code table uses
 to land commits.
+
+Register block
+--------------
+
+``btn_csr`` takes a transfer in its setup cycle. A local register answers in
+the next cycle from flops, and the write lands at the end of that cycle from
+the captured address and data. The code table and the statistics get a held
+request (``o_ct_req``, ``o_st_req``) and end the transfer with their
+acknowledge, so only those registers add wait states.
+
+A transfer that is selected in the last reset cycle is captured during reset
+and answered in the first cycle after it, so it has no wait state. Its read
+data comes from the registers in that cycle, which hold their reset values,
+and its error check treats every commit as not pending. Transfers to the code
+table or the statistics are taken in the first cycle after reset as usual.
+
+``o_abort_next`` decodes an ING_ABORT write from the APB pins in its setup
+cycle, so the ingress can drop its registered TREADY for the access cycle.
+``o_stat_snapshot`` is high in the access cycle of a STAT_SNAP write of 1.
+``o_win_restart`` follows a WIN_CFG write by one cycle, together with the new
+LOG2N values.
+
+``make stat-test`` also runs the register block alone against a register
+model written from the register map (``dv/stat/csr_test.py``), with stand-ins
+for the code table and the statistics that acknowledge after two cycles. Each
+of three seeds per build makes about 570 transfers: reset values, writes of
+valid and out-of-range fields with read-back, reserved bits, unmapped and
+read-only addresses, STAT reads, W1C writes that meet a new WIN cause, and
+about 20 transfers whose setup phase falls in the last reset cycle, of which
+those to local registers must finish without a wait state. It also checks the governor, dispatch
+and window outputs, the snapshot and restart pulses and ``o_abort_next``.
+
+Statistics
+----------
+
+Counter storage
+~~~~~~~~~~~~~~~
+
+Each stream has two counter blocks (``btn_stat_rmw``), each with two RAM
+banks of 16 words (one word per MCS entry):
+
+===============  ==========  ===============================================
+Block            Word        Updated by
+===============  ==========  ===============================================
+Frame counters   12 x 32 b   A delivered frame (TRX stream 1: an encoded
+                             frame), once, in the cycle its last beat is
+                             accepted
+Backpressure     32 b        The stall cycles of an input frame, once, when
+                             the frame ends
+===============  ==========  ===============================================
+
+The four blocks hold 26,624 bits. A frame-counter bank (6,144 bits) is over
+the flow's 4,096-bit array limit and needs a macro or a split word once the
+RAM wrapper maps to macros.
+
+Stall cycles add up in a 32-bit flop counter per stream while a frame is
+offered or in progress. When the frame's last beat is accepted, or an abort
+closes it, the sum goes to the RAM with the entry of the frame, and a zero
+sum is not written. A stall in the cycle that closes a frame belongs to the
+next frame, because the ingress takes that beat as a first beat.
+
+Update rate
+~~~~~~~~~~~
+
+We keep every block at one update a cycle at most, so no queue is needed:
+
+- The egress accepts one last beat a cycle, and a delivered frame touches
+  only the frame block of its own stream.
+- The encoder output ends a frame every three cycles at most and touches only
+  stream 1's frame block. In TRX the egress never carries stream 1, and RX2
+  has no encoder, so the two never meet in one block.
+- Each input port ends one frame a cycle at most (a one-beat frame, possibly
+  with a bad header) and touches only its own backpressure block. The ingress
+  holds TREADY low in a cycle that closes a frame by abort, so a port never
+  ends two frames in one cycle.
+
+In the worst cycle the unit therefore writes four words (one delivered
+frame, one encoded frame and two flushes), each in a different block.
+
+Read-modify-write pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Events are registered at the unit's inputs together with the bank that was
+live in their cycle. A block then reads the word (stage A), adds the
+increments to the read value (stage B) and writes the sum (stage C). The RAM
+returns the old word when it is read and written in the same cycle, so the
+sum of stage C and the sum written one cycle earlier (stage D) are forwarded
+into stage B when the bank and entry match. Updates to one entry in
+consecutive cycles therefore add up without a stall.
+
+Snapshot
+~~~~~~~~
+
+One bank of each block is live and counts, and the other is frozen and holds
+the last completed interval. A STAT_SNAP write swaps the roles at the end of
+its access cycle. Events of that cycle carry the old live bank, so they land
+in the interval that the write ends, as the specification requires. Every
+word has a stale flag in flops, and a stale word reads as 0. The snapshot sets
+every flag of the new live bank, which clears that bank in one cycle without
+touching the RAM, and the first update of a word clears its flag. Reset sets
+every flag of both banks, so every count reads 0 until the first snapshot.
+
+Updates of the ending interval are still in the pipeline for up to three
+cycles after the swap and complete into the frozen bank. A STAT read waits
+until none is left, then reads the frozen bank through its own read port,
+so reads never take a cycle from the updates. A read completes with two wait
+states, or up to two more right after a snapshot. Two snapshots two cycles
+apart discard the short interval between them, and its updates still in the
+pipeline are dropped rather than written into the new live bank.
+
+Windowed mean
+~~~~~~~~~~~~~
+
+Each stream with an egress keeps a 13-bit frame count and a 16-bit sum of
+iterations in flops. The frame that makes the count reach 2^LOG2N loads
+WIN_MEAN with the sum, eight fraction bits appended, shifted right by LOG2N,
+increments WINDOWS and pulses the stream's WIN cause, and the sum and count
+restart. The update is two cycles after the frame's last egress beat, and the
+WIN cause is set one cycle later. A frame delivered in the cycle of a WIN_CFG
+write still counts in the old window and can complete it. Frames from the
+next cycle on count in the new window.
+
+Verification
+~~~~~~~~~~~~
+
+``make stat-test`` runs the unit against an independent Python model
+(``dv/stat/stat_test.py``) for both builds and three seeds each. Stimulus
+alternates bursts of one-beat egress frames every cycle with one-beat input
+frames that end every other cycle on both ports, a small set of entries so
+that consecutive updates meet in one word, aborts, multi-beat frames,
+snapshots during bursts (including two snapshots two cycles apart), window
+restarts and LOG2N of 0 to 12. After every snapshot every counter of both
+streams is read while counting goes on.
+
+==========================================  ==========  =============
+Figure (seed 1)                             TRX         RX2
+==========================================  ==========  =============
+Counter reads checked                       2,912       2,912
+Most RAM words written in one cycle         4           3
+Cycles with three or more words written     991         332
+Longest run of egress frames, cycles        92          92
+Same word updated in consecutive cycles     1,508       776
+Windows completed, stream 0 and stream 1    2,138, 0    1,098, 1,462
+==========================================  ==========  =============
+to land commits. In TRX the encoder gives the same events for stream 1 and
+releases its references on a second decrement input of the code table.
+
+Encoder
+-------
+
+The encoder of the TRX build is a chain of four units. Frames overlap in it,
+so the row sums of one frame are formed while earlier frames are in
+back-substitution or leave on the output. Every stage moves on a valid/ready
+handshake, and every ready is derived from flops of the next stage.
+
+==============  ==============================================================
+Unit            Job
+==============  ==============================================================
+btn_enc_in      Header lookup, length checks and abort, a four-beat input
+                queue, split of each 16Z-bit beat into two 8Z-bit groups
+btn_enc_acc     Row sums of one group of eight columns a cycle, and the
+                transmitted information words
+btn_enc_par     Back-substitution over the staircase in six stages
+btn_enc_out     Parity insertion in transmitted order, four-beat output queue,
+                bank release
+==============  ==============================================================
+
+A frame gives ceil((K - S) / 8Z) groups. Groups wholly inside the shortened
+part are never formed, so the group count never exceeds the frame's coded
+beats and the output is the only bound on the rate. Bits of bytes not kept,
+bits after an early TLAST or an abort, and bits past K - S enter as zeros.
+
+Row sums
+~~~~~~~~
+
+The table is read in the cycle a group enters the accumulator stage, so the
+group and its table word meet one cycle later. Each of the eight columns of
+the group is rotated by its shift and XORed into the accumulator of every row
+in which it has a block. Columns at or above 40 - M are skipped, because the
+encoder copy returns the parity blocks too. The sums of a frame leave with its
+last group, and the accumulators restart with the first group of the next
+frame.
+
+With puncturing, the transmitted information starts 2Z bits into group 0, so
+transmitted word w is built from groups w and w + 1 when group w + 1 passes.
+The last word of a frame is written in the cycle after its last group, which
+is always free because the first group of a frame writes nothing. The words
+wait in a 32-word RAM (``btn_ram_1r1w``) for the output.
+
+Back-substitution
+~~~~~~~~~~~~~~~~~
+
+With rot(x, h)[i] = x[(i + h) mod Z], the sums s_j and the staircase shifts
+give the parity columns as
+
+- t_j = rot(s_j, -h(j, j)) and d_j = h(j, j - 1) - h(j, j), all in one stage,
+- p_0 = t_0 and p_j = t_j xor rot(p_(j-1), d_j), two columns a stage in five
+  stages.
+
+Rows at or above M are cleared in the first stage and left out of the chain.
+A stage takes a frame only when it is empty. Frames reach the accumulator at
+least two cycles apart, so this costs no throughput and keeps the stage
+controls local.
+
+Output
+~~~~~~
+
+Beat b of a frame carries sequence bits 8Zb to 8Zb + 8Z - 1. While the beat
+still holds information bits, the next transmitted word is read from the RAM.
+The parity part is the 10Z parity bits shifted to start at sequence position
+K - S - P, which is a right shift by 8Z minus the information bits left, in
+units of eight bits (four at Z = 4). The issue stage shifts the parity and
+reads the RAM, and the next cycle ORs the two into the output queue. Beats
+are issued only while the queue and the stage in front of it hold fewer than
+four beats, so TVALID and the data come from flops and a full queue never
+loses a beat. The bank reference is released in the cycle after the last
+beat is accepted.
+
+Code table copy
+~~~~~~~~~~~~~~~
+
+Each bank keeps three copies of its shifts, all written by the same register
+access: the decoder copy by groups of four rows, the encoder copy by groups of
+eight columns (all ten rows), and a staircase copy with h(j, j) and
+h(j, j - 1) of every row of each code. An encoder read of bank b, code n and
+group g returns the masks and shifts of the group and the code's staircase in
+the next cycle. The decoder and the encoder never share a read port.
+
+Input timing
+~~~~~~~~~~~~
+
+TREADY is a flop set while the input queue will have a free entry in the next
+cycle. It is cleared in the cycle of an ING_ABORT write of stream 1 when a
+frame is in progress, using the register block's warning in the setup phase.
+A length error found at a beat is reported a cycle later, so an abort and the
+end of a new frame in one cycle count as two length errors.
+
+Encoder results
+~~~~~~~~~~~~~~~
+
+Measured with ``make enc-test`` (random initial state, assertions on,
+seed 1).
+
+============================================  =============  ============
+Run                                           Z = 16         Z = 64
+============================================  =============  ============
+Rate 9/10, source at 3 beats in 5 cycles      2,000 frames,  400 frames,
+                                              5.00 cycles    5.00 cycles
+                                              a frame, no    a frame, no
+                                              TREADY-low     TREADY-low
+                                              cycle          cycle
+All codes and rate matching, saturated        no idle        no idle
+source, output always ready                   output cycle   output cycle
+============================================  =============  ============
+
+The same target runs the whole TRX build at Z = 16 with one rate-3/4 code in
+bank 0 for both directions (``btn_trx_duplex_tb``). LLR frames arrive back to
+back and encoder frames at two beats in five cycles, 300 frames each way,
+with both sinks always ready.
+
+======================================================  ===================
+Measure                                                 Result
+======================================================  ===================
+LLR TREADY low with TVALID high                         0 cycles
+Encoder TREADY low with TVALID high                     0 cycles
+Encoder output idle between first and last coded beat   0 cycles
+Egress and encoder, first to last TLAST                 5.01 and 5.00
+                                                        cycles a frame
+======================================================  ===================
+
+Reorder buffer
+--------------
+
+The ROB allocates an entry at dispatch and links it into its stream's list in
+dispatch order. A core's result is written into a result buffer taken at
+unload start, and the entry is marked done with its last beat. The list head
+of each stream is the stream's next frame, and it can leave once it is done.
+
+Delivery reads one frame at a time, one beat a cycle, into a two-word egress
+buffer. A frame is chosen when the previous frame's last beat is read, so
+frames leave back to back. In RX2 the choice goes to the stream that did not
+send the previous frame when both heads are done.
+
+The choice stays open until the frame's first beat is read, and that read
+waits for a cycle in which the egress output is empty or accepts a beat. If
+the other stream's head becomes done in the meantime and the chosen frame
+would repeat the stream of the frame before it, the chosen frame is put back
+at the head of its list and the other stream's frame takes its place. After a
+long egress stall the streams therefore alternate from the first frame on. A first beat read just before
+the egress stalls is still final, so a frame that completes during that stall
+waits for the next boundary.
+
+======================  ===================================================
+Output                  Meaning
+======================  ===================================================
+``o_occupancy``         Entries allocated and not yet freed
+``o_occupancy_peak``    Largest ``o_occupancy`` since reset
+``o_stream_occupancy``  Entries held per stream, from allocation to the
+                        acceptance of the frame's last egress beat
+======================  ===================================================
+
+Entry and result-buffer numbers are ceil(log2(ROB_DEPTH)) bits wide inside the
+ROB and widened to the 7-bit tag at the dispatcher port, so any depth from 2
+to 128 entries builds.

@@ -1,8 +1,11 @@
 btn_pkg.sv
 btn_core_pkg.sv
+btn_enc_pkg.sv
 btn_ram_1r1w.sv
 btn_ram_1p.sv
 btn_csr.sv
+btn_stat_rmw.sv
+btn_stat.sv
 btn_ctab_bank.sv
 btn_ctab_commit.sv
 btn_ctab.sv
@@ -12,6 +15,7 @@ btn_ing.sv
 btn_lbuf_fifo.sv
 btn_lbuf.sv
 btn_disp.sv
+btn_gov.sv
 btn_cnu.sv
 btn_core_map.sv
 btn_core_app.sv
