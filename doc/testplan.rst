@@ -354,10 +354,11 @@ egress_alt_stagger     At Z = 16 the first two frames after the release come
 hdr_wait               The held first beat is a good header that follows a
                        bad one, so the bad header was taken with no buffer
                        slot free (HDR_DROP 89 after 177 frames at Z = 16).
-enc_*, codec_load      No encoder is built, so the encoder input never takes
-                       a beat.
-stat_*                 No statistics block is built, so the STAT registers
-                       answer with PSLVERR.
-regs, irq,             The new registers are not built, so their addresses
-init_states, regs_all  answer with PSLVERR and IRQ_ENABLE keeps six bits.
+                       Not yet run with the ingress fix.
+enc_*, codec_load      Failed with no encoder built (the encoder input never
+                       took a beat). Not yet run with the encoder.
+stat_*                 Failed with no statistics block built (the STAT
+                       registers answered with PSLVERR). Not yet run with it.
+regs, irq,             Failed with the new registers not built (PSLVERR, and
+init_states, regs_all  IRQ_ENABLE kept six bits). Not yet run with them.
 =====================  ========================================================

@@ -40,10 +40,11 @@ TOPTB_RX264_TESTS ?= $(filter-out $(TOPTB_RX264_FAIL),$(TOPTB_Z64_TESTS) $(TOPTB
 # reset_first_setup: an access phase in the first cycle after reset takes a wait state when
 #   its setup phase fell in reset
 # egress_alt_stagger: two frames of stream 1 leave in a row while stream 0 has frames ready
-# regs irq init_states regs_all: the new registers and the 8-bit IRQ_ENABLE are not merged yet
-# enc_* and codec_load: the encoder is not merged yet
-# stat_*: the statistics block is not merged yet
-# hdr_wait: bad headers are still accepted with no buffer slot free
+# regs irq init_states regs_all: failed before the new register block was built, and not yet
+#   run against it
+# enc_* and codec_load: failed before the encoder was built, and not yet run against it
+# stat_*: failed before the statistics block was built, and not yet run against it
+# hdr_wait: a bad header was taken with no buffer slot free, and the ingress fix is not yet run
 TOPTB_NEW_FAIL := regs irq init_states $(TOPTB_CODEC_TESTS)
 TOPTB_TRX16_FAIL ?= reset_first_setup $(TOPTB_NEW_FAIL) $(TOPTB_TRX_ONLY)
 TOPTB_RX216_FAIL ?= reset_first_setup egress_alt_stagger $(TOPTB_NEW_FAIL)
