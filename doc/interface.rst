@@ -413,12 +413,14 @@ Index    Counter          Counts
 A delivered frame is counted, with the stream, entry and status on its TUSER,
 in the cycle its last egress beat is accepted. An encoded frame of the TRX
 transmit stream counts in FRAMES in the cycle its last coded beat is accepted,
-and its other counters stay 0. The backpressure cycles of a frame are added
+and its PARITY_FAIL, CORRECTED, GOV_CUT and ITER counters stay 0. Its
+BACKPRESSURE counts stalls on the encoder input. The backpressure cycles of a frame are added
 in the cycle its last input beat is accepted (or its frame is closed by an
 abort), so cycles of a frame that never ends are never counted. A stall in
 the cycle in which an abort closes a frame counts against the next frame,
 because a beat offered in that cycle is that frame's first beat. Frames
-dropped for a bad header count backpressure too, against their TUSER entry.
+dropped for a bad header count backpressure too, against the TUSER entry
+and the stream of the port, whatever the TUSER stream bit.
 Reset clears every count.
 
 Counting goes on in intervals. Writing 1 to STAT_SNAP ends the current
