@@ -725,6 +725,124 @@ module btn_top_tb;
   int park_reads = 0;
   logic [7:0] parked_seen = '0;
 
+  // GOVERNOR AND DISPATCH MONITOR
+  int     out_frames [2];  // egress frames per stream since reset of the bench
+  int     out_cuts [2];
+  longint out_iter_sum [2];
+  int     out_iter_max_cut [2];
+  int     mark_frames [2];
+  int     mark_cuts [2];
+  longint mark_iter_sum [2];
+  int     port_frames [NUM_PORTS];  // TLASTs accepted per port
+  int     port_beats [NUM_PORTS];  // beats of the frame in progress
+  int     mark_port_frames [NUM_PORTS];
+  logic [7:0] busy_park = '0;
+
+  initial begin
+    for (int s = 0; s < 2; s++) begin
+      out_frames[s] = 0;
+      out_cuts[s] = 0;
+      out_iter_sum[s] = 0;
+      out_iter_max_cut[s] = 0;
+      mark_frames[s] = 0;
+      mark_cuts[s] = 0;
+      mark_iter_sum[s] = 0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_frames[p] = 0;
+      port_beats[p] = 0;
+      mark_port_frames[p] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && out_valid && out_ready && out_last) begin
+      int s;
+      s = int'(out_user[0]);
+      out_frames[s]++;
+      out_iter_sum[s] += longint'(out_user[20:17]);
+      if (out_user[22]) begin
+        out_cuts[s]++;
+        if (int'(out_user[20:17]) > out_iter_max_cut[s]) out_iter_max_cut[s] = int'(out_user[20:17]);
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rst_n && in_valid[p] && in_ready[p]) begin
+        if (in_last[p]) begin
+          port_frames[p]++;
+          port_beats[p] = 0;
+        end else port_beats[p]++;
+      end
+    end
+  end
+
+  task automatic gov_mark();
+    for (int s = 0; s < 2; s++) begin
+      mark_frames[s] = out_frames[s];
+      mark_cuts[s] = out_cuts[s];
+      mark_iter_sum[s] = out_iter_sum[s];
+    end
+    for (int p = 0; p < NUM_PORTS; p++) mark_port_frames[p] = port_frames[p];
+  endtask
+
+  // Cuts of a stream since the mark, bounded in parts per 10,000 of its frames
+  task automatic gov_cuts(int s, int min_cuts, int max_bp);
+    int frames = out_frames[s] - mark_frames[s];
+    int cuts = out_cuts[s] - mark_cuts[s];
+    $display("FIGURE stream%0d_frames_since_mark %0d", s, frames);
+    $display("FIGURE stream%0d_gov_cuts %0d (%0.2f%%)", s, cuts,
+             frames > 0 ? 100.0 * cuts / frames : 0.0);
+    if (frames > 0)
+      $display("FIGURE stream%0d_mean_iterations %0.3f", s,
+               real'(out_iter_sum[s] - mark_iter_sum[s]) / frames);
+    if (frames == 0) fail($sformatf("stream %0d delivered no frame since the mark", s));
+    if (cuts < min_cuts)
+      fail($sformatf("stream %0d: %0d governor cuts, expected at least %0d", s, cuts, min_cuts));
+    if (longint'(cuts) * 10000 > longint'(max_bp) * frames)
+      fail($sformatf("stream %0d: %0d governor cuts in %0d frames, above %0d per 10,000", s, cuts,
+                     frames, max_bp));
+  endtask
+
+  // Stream s delivered at least permille of the frames of both streams since the mark
+  task automatic share_check(int s, int permille);
+    int mine = out_frames[s] - mark_frames[s];
+    int both = mine + out_frames[1-s] - mark_frames[1-s];
+    $display("FIGURE stream%0d_share %0d of %0d frames", s, mine, both);
+    if (both == 0 || longint'(mine) * 1000 < longint'(permille) * both)
+      fail($sformatf("stream %0d delivered %0d of %0d frames, below %0d per mille", s, mine, both,
+                     permille));
+  endtask
+
+  // Commit requests timed so that each lands at the TLAST of frame f of its port
+  task automatic commit_at(int mask, int f, longint limit);
+    int pending = mask;
+    longint start = cycle;
+    logic [31:0] rdata;
+    logic err;
+    while (pending != 0) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (!pending[p]) continue;
+        if (port_frames[p] > f) begin
+          fail($sformatf("port %0d passed frame %0d before its commit", p, f));
+          pending[p] = 1'b0;
+        end else if (port_frames[p] == f) begin
+          apb_transfer(1'b1, REG_COMMIT, 32'(1 << p), 4'hF, rdata, err);
+          if (err) fail($sformatf("commit of stream %0d before frame %0d got PSLVERR", p, f));
+          if (port_frames[p] > f)
+            fail($sformatf("commit of stream %0d ended after the TLAST of frame %0d", p, f));
+          pending[p] = 1'b0;
+        end
+      end
+      if (pending != 0) begin
+        if (cycle - start > limit) begin
+          fail($sformatf("ports %b never reached frame %0d", pending, f));
+          break;
+        end
+        @(negedge clk);
+      end
+    end
+  endtask
+
   task automatic run_script();
     int fd;
     string line;
@@ -1003,6 +1121,74 @@ module btn_top_tb;
         "GOV": begin
           void'($sscanf(line, "GOV %d", a));
           gov_present = a[0];
+        end
+        // GOVERNOR AND DISPATCH COMMANDS
+        "GMARK": gov_mark();
+        "GCUT": begin
+          void'($sscanf(line, "GCUT %d %d %d", a, b, c));
+          gov_cuts(a, b, c);
+        end
+        "OUTSINCE": begin
+          void'($sscanf(line, "OUTSINCE %d %d %d", a, b, c));
+          $display("FIGURE stream%0d_out_since_mark %0d", a, out_frames[a] - mark_frames[a]);
+          if (out_frames[a] - mark_frames[a] < b || out_frames[a] - mark_frames[a] > c)
+            fail($sformatf("stream %0d delivered %0d frames since the mark, expected %0d to %0d",
+                           a, out_frames[a] - mark_frames[a], b, c));
+        end
+        "INSINCE": begin
+          if ($sscanf(line, "INSINCE %d %d %d", a, b, c) < 3) c = 1 << 30;
+          $display("FIGURE port%0d_in_since_mark %0d", a, port_frames[a] - mark_port_frames[a]);
+          if (port_frames[a] - mark_port_frames[a] < b || port_frames[a] - mark_port_frames[a] > c)
+            fail($sformatf("port %0d took %0d frames since the mark, expected %0d to %0d", a,
+                           port_frames[a] - mark_port_frames[a], b, c));
+        end
+        "FIG": $display("FIGURE %s", line.substr(4, line.len() - 2));
+        "LBUFSUM": begin
+          // Slots held by both streams together
+          void'($sscanf(line, "LBUFSUM %d", a));
+          apb_read(REG_LBUF_OCC, rdata, err);
+          $display("FIGURE lbuf_slots_held %0d", rdata[4:0] + rdata[12:8]);
+          if (int'(rdata[4:0]) + int'(rdata[12:8]) != a)
+            fail($sformatf("LBUF_OCC %h holds %0d slots, expected %0d", rdata,
+                           rdata[4:0] + rdata[12:8], a));
+        end
+        "PARKBUSY": begin
+          // Parks exactly the cores that CORE_STS shows busy, which must be one
+          apb_read(REG_CORE_STS, rdata, err);
+          busy_park = rdata[23:16];
+          $display("FIGURE parked_busy_core 0x%h", busy_park);
+          if ($countones(busy_park) != 1)
+            fail($sformatf("CORE_STS %h shows %0d busy cores, expected one", rdata,
+                           $countones(busy_park)));
+          apb_write(REG_CORE_PARK, 32'(busy_park), 4'hF, 0);
+        end
+        "PARKDONE": begin
+          longint start = cycle;
+          void'($sscanf(line, "PARKDONE %d", a));
+          forever begin
+            apb_read(REG_CORE_STS, rdata, err);
+            if (rdata[7:0] == busy_park) break;
+            if (cycle - start > longint'(a)) begin
+              fail($sformatf("CORE_STS %h never showed cores %h parked", rdata, busy_park));
+              break;
+            end
+          end
+          $display("FIGURE parked_core_drained_after %0d", cycle - start);
+        end
+        "SHARE": begin
+          void'($sscanf(line, "SHARE %d %d", a, b));
+          share_check(a, b);
+        end
+        "COMMIT_AT": begin
+          void'($sscanf(line, "COMMIT_AT %d %d %d", a, b, c));
+          commit_at(a, b, longint'(c));
+        end
+        "WAIT_LAST": begin
+          // Port a has accepted the TLAST of its frame b
+          longint start = cycle;
+          void'($sscanf(line, "WAIT_LAST %d %d %d", a, b, c));
+          while (port_frames[a] <= b && cycle - start < longint'(c)) @(negedge clk);
+          if (port_frames[a] <= b) fail($sformatf("port %0d never ended frame %0d", a, b));
         end
         "NOTE": $display("%s", line.substr(0, line.len() - 2));
         default: fail($sformatf("unknown command: %s", line));

@@ -96,3 +96,39 @@ toptb-long:
 toptb-run:
 	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,$(TOPTB_NAME))
 	$(TOPTB_RUN) --run $(TOPTB_NAME) $(TOPTB_TESTS)
+
+# GOVERNOR, DISPATCH POLICY AND PARKING TESTS
+# These need the governor, weighted round robin and reserves. Each list less
+# its known failures runs ahead of toptb-test.
+TOPTB_SCHED16_TESTS := gov_load gov_overload gov_inflight gov_stall park_oldest park_all \
+  reconfig commit_full
+TOPTB_SCHED_RX2_ONLY := gov_rx2_mix wrr_share rsv_park mixed_core
+TOPTB_SCHED64_TESTS := gov_load
+TOPTB_SCHED_TRX16_FAIL ?= $(TOPTB_SCHED16_TESTS)
+TOPTB_SCHED_RX216_FAIL ?= $(TOPTB_SCHED16_TESTS) $(TOPTB_SCHED_RX2_ONLY)
+TOPTB_SCHED_TRX64_FAIL ?= $(TOPTB_SCHED64_TESTS)
+TOPTB_SCHED_RX264_FAIL ?=
+TOPTB_SCHED_TRX16 = $(filter-out $(TOPTB_SCHED_TRX16_FAIL),$(TOPTB_SCHED16_TESTS))
+TOPTB_SCHED_RX216 = $(filter-out $(TOPTB_SCHED_RX216_FAIL),$(TOPTB_SCHED16_TESTS) \
+  $(TOPTB_SCHED_RX2_ONLY))
+TOPTB_SCHED_TRX64 = $(filter-out $(TOPTB_SCHED_TRX64_FAIL),$(TOPTB_SCHED64_TESTS))
+
+.PHONY: toptb-sched toptb-sched-known-fail toptb-gov
+
+toptb-test: toptb-sched
+toptb-known-fail: toptb-sched-known-fail
+toptb-long: toptb-gov
+
+toptb-sched: toptb-bins
+	$(TOPTB_RUN) --run trx_z16 $(TOPTB_SCHED_TRX16) --run rx2_z16 $(TOPTB_SCHED_RX216) \
+	  --run trx_z64 $(TOPTB_SCHED_TRX64)
+
+# Known failures never stop the other known-failure runs
+toptb-sched-known-fail: toptb-bins
+	-$(TOPTB_RUN) --run trx_z16 $(TOPTB_SCHED_TRX16_FAIL) --run rx2_z16 $(TOPTB_SCHED_RX216_FAIL) \
+	  --run trx_z64 $(TOPTB_SCHED_TRX64_FAIL) --run rx2_z64 $(TOPTB_SCHED_RX264_FAIL)
+
+# The governor target: 2,000 frames at rate 3/4, Z = 64, TRX (outside CI)
+toptb-gov:
+	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z64)
+	$(TOPTB_RUN) --run trx_z64 gov_load_long

@@ -12,6 +12,7 @@ from gen_top import (COMMIT, COMMIT_STS, CORE_PARK, CORE_STS, CT_WSEL, CTRL,
                      HDR_DROP, ID, ING_ABORT, IRQ_ENABLE, IRQ_STATUS, LBUF_OCC, LEN_ERR,
                      MCS_ACTIVE, MCS_SHADOW, NO_BLOCK, RATE_NAMES, ROB_OCC, Bench, code_addr,
                      codes, ct_addr, mcs_word)
+from tests_sched import SCHED_TESTS
 
 
 # SETUP HELPERS
@@ -1341,6 +1342,7 @@ TESTS = {
     "reset_busy": t_reset_busy,
     "reset_busy_long": t_reset_busy_long,
 }
+TESTS.update(SCHED_TESTS)
 
 
 # RUNNER

@@ -1,0 +1,582 @@
+import argparse
+import sys
+
+import numpy as np
+
+from gen_top import (COMMIT_STS, CORE_PARK, CORE_STS, CT_WSEL, LBUF_OCC, MCS_SHADOW, ROB_OCC,
+                     channel, codes, fixed, mcs_word)
+
+# REGISTERS
+GOV_THR = (0x0040, 0x0044)
+GOV_LIM = (0x0048, 0x004C)
+GOV_STS = 0x0050
+DISP_WEIGHT = 0x0054
+RSV_LBUF = 0x0058
+RSV_CORE = 0x005C
+RSV_ROB = 0x0060
+
+# Rate 3/4 Eb/N0 in dB at which the model averages at most 3.5 iterations, per Z
+TARGET_EBN0 = {64: 3.95, 16: 3.75, 4: 3.75}
+# Lower Eb/N0 at which full load needs more core slots than there are
+OVERLOAD_EBN0 = {64: 3.2, 16: 3.0, 4: 3.0}
+
+# Boundaries of iteration n are taken to lie 0 to 24 cycles after the last LLR
+# plus 4Mn, from the completion bound and the latency measured at rate 9/10
+BOUNDARY_SLACK = 24
+
+
+# SETUP
+
+def streams(tb):
+    return [0, 1] if tb.build == "rx2" else [0]
+
+
+def commit_streams(tb):
+    mask = sum(1 << s for s in streams(tb))
+    tb.write(0x000C, mask)
+    for s in streams(tb):
+        tb.active[s] = list(tb.shadow[s])
+    tb.poll(COMMIT_STS, 0, 3)
+
+
+def one_code(tb, rate="34", max_iter=8, et=True):
+    """Family a at one rate as code 0 of bank 0, entry 0 of every stream."""
+    tb.open(0)
+    tb.load(0, 0, codes.load_code("a", rate, tb.z))
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0, max_iter=max_iter)
+    commit_streams(tb)
+    tb.set_ctrl(et)
+    tb.history = True
+    tb.cmd("GOV 1")
+
+
+def gov_thr(t0=0, t1=0, t2=0, t3=0):
+    return t0 | t1 << 8 | t2 << 16 | t3 << 24
+
+
+def gov_lim(l0=6, l1=4, l2=3, l3=2, hyst=2):
+    return l0 | l1 << 4 | l2 << 8 | l3 << 12 | hyst << 16
+
+
+def all_cores(tb):
+    return (1 << tb.cores) - 1
+
+
+def awgn_block(tb, port, count, ebn0, entry=0):
+    """Frames of one Eb/N0 and the model's iteration counts."""
+    return [tb.frame(port, entry, "awgn", ebn0).iterations for _ in range(count)]
+
+
+def model_figure(tb, name, iterations):
+    tb.cmd(f"FIG model_{name}_mean_iterations {np.mean(iterations):.3f} over {len(iterations)}")
+
+
+def frame_with_limit(tb, port, entry, limit):
+    """A random-LLR frame whose expected result has the limit seen at each boundary.
+
+    The expectation carries no history, so the frame must stop exactly where
+    the model stops under that limit.
+    """
+    own = tb.port_stream(port)
+    code, ent = tb.lookup(own, entry)
+    llrs = tb.llrs_for(code, ent, "random", 0.0)
+    keep = len(tb.exp[own])
+    count = tb.exp_count[own]
+    tb.frame(port, entry, llrs=llrs)
+    del tb.exp[own][keep:]
+    tb.exp_count[own] = count
+    frame_llrs = fixed.insert(code, llrs, ent.shorten, ent.punct)
+    result = fixed.decode(code, frame_llrs, ent.max_iter, tb.et, ent.shorten, ent.punct,
+                          limit=limit)
+    tb._expect(own, entry, result, code, ent, False)
+    return result
+
+
+# GOVERNOR
+
+def t_gov_load(tb, frames=300):
+    """Rate 3/4 at the 3.5-iteration point, back to back, egress ready, reset settings."""
+    assert tb.build == "trx"
+    one_code(tb)
+    tb.backpressure(100, 0, 0)
+    tb.hold(0)
+    iterations = awgn_block(tb, 0, frames, TARGET_EBN0[tb.z])
+    model_figure(tb, "stream0", iterations)
+    tb.release(0)
+    tb.cmd("GMARK")
+    tb.end(100000)
+    tb.cmd("TPUT 0 0")
+    tb.cmd("GCUT 0 0 99")
+    tb.cmd("LAT 0 1000000")
+    tb.cmd(f"PEAK lbuf_peak {LBUF_OCC:x} 16 5 16")
+
+
+def t_gov_load_long(tb):
+    t_gov_load(tb, 2000)
+
+
+def t_gov_overload(tb, frames=300):
+    """Rate 3/4 below the 3.5-iteration point: frames are cut, each one bit-exact."""
+    assert tb.build == "trx"
+    one_code(tb)
+    tb.backpressure(100, 0, 0)
+    tb.hold(0)
+    iterations = awgn_block(tb, 0, frames, OVERLOAD_EBN0[tb.z])
+    model_figure(tb, "stream0", iterations)
+    tb.release(0)
+    tb.cmd("GMARK")
+    tb.end(200000)
+    tb.cmd("GCUT 0 1 10000")
+    tb.cmd("TPUT 0 1000000")
+    tb.cmd(f"PRINT gov_sts_after {GOV_STS:x}")
+
+
+def boundaries_after(rel_low, rel_high, layers):
+    """Every boundary that can come first after a limit change seen rel_low to
+    rel_high cycles after a frame's last LLR."""
+    period = 4 * layers
+    seen = set()
+    for rel in range(rel_low, rel_high + 1):
+        for slack in range(BOUNDARY_SLACK + 1):
+            n = 1
+            while period * n + slack < rel:
+                n += 1
+            seen.add(n)
+    return seen
+
+
+def t_gov_inflight(tb):
+    """A limit lowered by a GOV_THR write reaches frames already in the cores.
+
+    Every core slot takes a frame of random LLRs (early termination off,
+    MAX_ITER 8) and one more frame waits in the buffer for a slot. The step
+    is then enabled with a threshold of 1. A frame whose stopping point is
+    clear from its timing must stop exactly there.
+    """
+    assert tb.build == "trx"
+    one_code(tb, et=False)
+    code = codes.load_code("a", "34", tb.z)
+    slots = 4 * tb.cores
+    tb.write(GOV_THR[0], 0)
+    tb.backpressure(100, 0, 0)
+    checked = 0
+    for limit, idle in ((2, 150), (5, 60)):
+        tb.hold(0)
+        # Seen from the last LLR of the waiting frame, the write lands 2 to 4
+        # cycles after the idle and the limit reaches the cores within three more
+        change = (idle + 2, idle + 8)
+        for k in range(slots):
+            behind = 5 * (slots - k)
+            firsts = boundaries_after(change[0] + behind, change[1] + behind, code.rows)
+            stops = {min(8, max(n, limit, 2)) for n in firsts}
+            if len(stops) > 1:
+                tb.frame(0, 0, "random")
+            else:
+                n = min(firsts)
+                frame_with_limit(tb, 0, 0, [8] * (n - 1) + [limit])
+                checked += 1
+        tb.frame(0, 0, "random")
+        tb.release(0)
+        tb.wait_sent(0)
+        tb.write(GOV_LIM[0], gov_lim(l0=limit))
+        tb.idle(idle - 2)
+        tb.write(GOV_THR[0], gov_thr(1))
+        tb.idle(4)
+        tb.read(GOV_STS, limit, 0xF)
+        tb.idle(400)
+        tb.write(GOV_THR[0], 0)
+        tb.read(GOV_STS, 8, 0xF)
+        tb.wait_out(0, 60000)
+    tb.cmd(f"FIG frames_checked_at_exact_boundary {checked}")
+    tb.end()
+
+
+def t_gov_stall(tb, frames=400):
+    """TRX at the 3.5-iteration point: a 300-cycle egress stall fills the buffer and cuts nothing."""
+    assert tb.build == "trx"
+    one_code(tb)
+    tb.backpressure(100, 0, 0)
+    tb.hold(0)
+    iterations = awgn_block(tb, 0, frames, TARGET_EBN0[tb.z])
+    model_figure(tb, "stream0", iterations)
+    tb.release(0)
+    tb.idle(400)
+    tb.cmd("GMARK")
+    tb.cmd("HOLD 1")
+    tb.idle(300)
+    tb.read(LBUF_OCC, 16, 0x1F)
+    tb.cmd(f"PRINT rob_occ_in_stall {ROB_OCC:x}")
+    tb.cmd("HOLD 0")
+    tb.idle(800)
+    tb.cmd("GCUT 0 0 0")
+    tb.end(100000)
+
+
+# RX2 DISPATCH POLICY
+
+def t_gov_rx2_mix(tb, frames=400):
+    """Stream 1 of random LLRs at full rate cannot push stream 0 at the 3.5-iteration point into cuts."""
+    assert tb.build == "rx2"
+    one_code(tb)
+    tb.backpressure(100, 0, 0)
+    for p in range(2):
+        tb.hold(p)
+    iterations = awgn_block(tb, 0, frames, TARGET_EBN0[tb.z])
+    model_figure(tb, "stream0", iterations)
+    for _ in range(frames):
+        tb.frame(1, 0, "random")
+    for p in range(2):
+        tb.release(p)
+    tb.cmd("GMARK")
+    tb.end(200000)
+    tb.cmd("GCUT 0 0 99")
+    tb.cmd("GCUT 1 1 10000")
+    tb.cmd("LAT 0 1000000")
+
+
+def t_wrr_share(tb, light=300, heavy=900):
+    """Weighted round robin between a stream at the cap and a light stream, weights changed in flight."""
+    assert tb.build == "rx2"
+    one_code(tb)
+    tb.backpressure(100, 0, 0)
+
+    tb.note("stream 0 at the cap, stream 1 at high SNR, weights 1 and 1")
+    for p in range(2):
+        tb.hold(p)
+    for _ in range(light):
+        tb.frame(0, 0, "random")
+    awgn_block(tb, 1, light, 5.0)
+    for p in range(2):
+        tb.release(p)
+    tb.idle(500)
+    tb.cmd("GMARK")
+    tb.cmd("MARK 1")
+    tb.idle(2000)
+    tb.cmd("STALLS 1 100")
+    tb.cmd("INSINCE 1 190")
+    tb.cmd("GCUT 1 0 0")
+    for p in range(2):
+        tb.wait_sent(p)
+    tb.cmd("LAT 1 1000")
+
+    tb.note("governor off and both streams at the cap, weights 3 and 1, then 1 and 3")
+    tb.write(GOV_THR[0], 0)
+    tb.write(GOV_THR[1], 0)
+    tb.write(DISP_WEIGHT, 3 | 1 << 8)
+    for p in range(2):
+        tb.hold(p)
+        for _ in range(heavy):
+            tb.frame(p, 0, "random")
+        tb.release(p)
+    tb.idle(1500)
+    tb.cmd("GMARK")
+    tb.idle(5000)
+    tb.cmd("SHARE 0 700")
+    tb.cmd("SHARE 1 200")
+    tb.write(DISP_WEIGHT, 1 | 3 << 8)
+    tb.idle(1500)
+    tb.cmd("GMARK")
+    tb.idle(5000)
+    tb.cmd("SHARE 1 700")
+    tb.cmd("SHARE 0 200")
+    tb.write(DISP_WEIGHT, 1 | 1 << 8)
+    tb.end(400000)
+
+
+def t_rsv_park(tb, frames=500):
+    """Core-slot reserves of 16 on both streams with four, then seven, cores parked under load."""
+    assert tb.build == "rx2"
+    one_code(tb)
+    tb.write(RSV_CORE, 16 | 16 << 8)
+    tb.read(RSV_CORE, 16 | 16 << 8)
+    tb.backpressure(100, 0, 0)
+    for p in range(2):
+        tb.hold(p)
+    awgn_block(tb, 0, frames, TARGET_EBN0[tb.z])
+    awgn_block(tb, 1, frames, OVERLOAD_EBN0[tb.z])
+    for p in range(2):
+        tb.release(p)
+    tb.idle(500)
+    for mask, window, least in ((0xF0, 2000, 20), (0xFE, 2000, 5)):
+        tb.write(CORE_PARK, mask & all_cores(tb))
+        tb.idle(400)
+        tb.cmd("GMARK")
+        tb.idle(window)
+        for s in range(2):
+            tb.cmd(f"OUTSINCE {s} {least} 100000")
+            tb.cmd(f"INSINCE {s} {least}")
+    tb.write(CORE_PARK, 0)
+    tb.end(400000)
+
+
+# PARKING
+
+def t_park_oldest(tb, younger=120):
+    """A core is parked while it holds the oldest frame of stream 0.
+
+    The oldest frame runs to the cap at rate 3/4 while younger rate 9/10
+    frames decode in the other cores and wait behind it in the ROB. In RX2,
+    stream 1 frames held at the egress fill the ROB first, so the ROB and
+    the buffer are full while the parked core still holds the frame.
+    """
+    tb.open(0)
+    tb.load(0, 0, codes.load_code("a", "34", tb.z))
+    tb.load(0, 1, codes.load_code("a", "910", tb.z))
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0)
+        tb.entry(s, 1, 0, 1)
+    commit_streams(tb)
+    tb.set_ctrl(True)
+    tb.history = True
+    tb.cmd("GOV 1")
+    tb.backpressure(100, 0, 0)
+    rx2 = tb.build == "rx2"
+    if rx2:
+        tb.cmd("HOLD 1")
+        awgn_block(tb, 1, 40, 5.0, entry=1)
+        tb.wait_sent(1)
+    tb.poll(CORE_STS, 0, 0xFF << 16, 4000)
+
+    tb.note("oldest frame alone, then its core parked")
+    tb.frame(0, 0, "random")
+    tb.wait_sent(0)
+    tb.idle(20)
+    tb.cmd("PARKBUSY")
+    for p in range(tb.ports):
+        tb.hold(p)
+        awgn_block(tb, p, younger, 5.0, entry=1)
+        tb.release(p)
+    tb.idle(250)
+    tb.cmd(f"PRINT rob_occ_while_oldest_parked {ROB_OCC:x}")
+    tb.cmd(f"PRINT lbuf_occ_while_oldest_parked {LBUF_OCC:x}")
+    if rx2:
+        tb.read(ROB_OCC, 72, 0xFF)
+        tb.cmd("HOLD 0")
+    tb.cmd("PARKDONE 4000")
+    tb.write(CORE_PARK, 0)
+    tb.end(100000)
+    tb.read(CORE_STS, 0)
+
+
+def t_park_all(tb, frames=None, rounds=3):
+    """Every core parked under full load stops dispatch with no loss, unparking resumes it."""
+    tb.open(0)
+    tb.load(0, 0, codes.load_code("a", "34", tb.z))
+    tb.load(0, 1, codes.load_code("a", "910", tb.z))
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0)
+        tb.entry(s, 1, 0, 1, shorten=8 * tb.z, punct=True)
+    commit_streams(tb)
+    tb.set_ctrl(True)
+    tb.history = True
+    tb.cmd("GOV 1")
+    tb.backpressure(90, 0, 0)
+    frames = frames or 200 * rounds // tb.ports
+    for p in range(tb.ports):
+        tb.hold(p)
+        for _ in range(frames):
+            tb.frame(p, int(tb.rng.integers(0, 2)), "awgn", float(tb.rng.uniform(3.5, 5.0)))
+        tb.release(p)
+    every = all_cores(tb)
+    for _ in range(rounds):
+        tb.idle(int(tb.rng.integers(200, 600)))
+        tb.write(CORE_PARK, every)
+        tb.poll(CORE_STS, every, 0xFF, 4000)
+        tb.idle(100)
+        tb.cmd("GMARK")
+        tb.idle(500)
+        for s in streams(tb):
+            tb.cmd(f"OUTSINCE {s} 0 0")
+        for p in range(tb.ports):
+            tb.cmd(f"INSINCE {p} 0 0")
+        tb.cmd("LBUFSUM 16")
+        tb.write(CORE_PARK, 0)
+        tb.poll(CORE_STS, 0, 0xFF, 200)
+        tb.idle(300)
+        for s in streams(tb):
+            tb.cmd(f"OUTSINCE {s} 1 100000")
+    tb.end(100000)
+
+
+# RECONFIGURATION
+
+def t_reconfig(tb, commits=60, park_every=6):
+    """Commits every third frame on every stream while each core in turn is parked.
+
+    Rate 9/10, early termination off, MAX_ITER 8, back to back, egress ready.
+    Entry 0 switches between family a in bank 0 and family b in bank 1, so a
+    frame decoded with the other code fails its comparison.
+    """
+    maps = [(0, 0), (1, 1)]
+    tb.open(0)
+    tb.load(0, 0, codes.load_code("a", "910", tb.z))
+    tb.close()
+    tb.open(1)
+    tb.load(1, 1, codes.load_code("b", "910", tb.z))
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, *maps[0])
+    commit_streams(tb)
+    tb.set_ctrl(False)
+    tb.history = False
+    tb.backpressure(100, 0, 0)
+    mask = sum(1 << s for s in streams(tb))
+
+    # Frames 3i to 3i + 2 use map i mod 2, because commit i lands at the TLAST of frame 3i + 2
+    for p in range(tb.ports):
+        tb.hold(p)
+    for i in range(commits + 1):
+        for s in streams(tb):
+            tb.active[s][0] = mcs_word(*maps[i % 2])
+        for p in range(tb.ports):
+            for _ in range(3):
+                tb.frame(p, 0, "awgn", 4.0)
+    for p in range(tb.ports):
+        tb.release(p)
+
+    for i in range(commits):
+        if i % park_every == 0:
+            core = (i // park_every) % (tb.cores + 1)
+            tb.write(CORE_PARK, 1 << core if core < tb.cores else 0)
+        for s in streams(tb):
+            tb.write(MCS_SHADOW + 64 * s, mcs_word(*maps[(i + 1) % 2]))
+        tb.cmd(f"COMMIT_AT {mask} {3 * i + 2} 20000")
+        for p in range(tb.ports):
+            tb.cmd(f"WAIT_LAST {p} {3 * i + 2} 20000")
+    tb.write(CORE_PARK, 0)
+    tb.end(100000)
+    for p in range(tb.ports):
+        tb.cmd(f"TPUT {p} 1000000")
+    for s in streams(tb):
+        tb.cmd(f"LAT {s} 400")
+
+
+def t_reconfig_long(tb):
+    t_reconfig(tb, commits=300, park_every=12)
+
+
+def t_commit_full(tb, frames=None):
+    """A commit lands while every core slot holds a frame of the old code and the egress is held."""
+    slots = 4 * tb.cores
+    frames = frames or slots + 8
+    tb.open(0)
+    tb.load(0, 0, codes.load_code("a", "34", tb.z))
+    tb.close()
+    tb.open(1)
+    tb.load(1, 0, codes.load_code("b", "78", tb.z))
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0)
+    commit_streams(tb)
+    tb.set_ctrl(False)
+    tb.history = False
+    tb.backpressure(100, 0, 0)
+    tb.cmd("HOLD 1")
+    per_port = -(-frames // tb.ports)
+    for p in range(tb.ports):
+        tb.hold(p)
+        for _ in range(per_port):
+            tb.frame(p, 0, "random")
+        tb.release(p)
+    for p in range(tb.ports):
+        tb.wait_sent(p)
+    tb.poll(CORE_STS, all_cores(tb) << 16, 0xFF << 16, 4000)
+
+    tb.note("commit with every slot busy and the egress held")
+    for s in streams(tb):
+        tb.entry(s, 0, 1, 0)
+    commit_streams(tb)
+    tb.read(COMMIT_STS, 0x2 << 8 | 0x1 << 12, 0x3 << 8 | 0x3 << 12)
+    tb.write(CT_WSEL, 0, err=1)
+    for p in range(tb.ports):
+        tb.hold(p)
+        for _ in range(6):
+            tb.frame(p, 0, "awgn", 3.5)
+        tb.release(p)
+    tb.idle(200)
+    tb.cmd("HOLD 0")
+    tb.end(100000)
+    tb.poll(COMMIT_STS, 0x2 << 8, 0x3 << 8 | 0x3 << 12, 2000)
+    tb.open(0)
+    tb.close()
+
+
+def t_mixed_core(tb, pairs=12):
+    """RX2: a maximally shortened, punctured frame shares a core with a full-length frame."""
+    assert tb.build == "rx2"
+    tb.open(0)
+    tb.load(0, 0, codes.load_code("a", "34", tb.z))
+    tb.load(0, 1, codes.load_code("a", "910", tb.z))
+    tb.close()
+    tb.entry(0, 0, 0, 0, shorten=16 * tb.z, punct=True)
+    tb.entry(1, 0, 0, 1)
+    tb.entry(0, 1, 0, 1, shorten=16 * tb.z, punct=True)
+    tb.entry(1, 1, 0, 0)
+    commit_streams(tb)
+    tb.set_ctrl(True)
+    tb.history = False
+    tb.backpressure(80, 0, 0)
+    tb.write(CORE_PARK, all_cores(tb) & ~1)
+    for p in range(2):
+        tb.hold(p)
+        for _ in range(pairs):
+            tb.frame(p, int(tb.rng.integers(0, 2)), "awgn", float(tb.rng.uniform(2.5, 4.5)))
+        tb.release(p)
+    tb.cmd(f"CORES 200 1")
+    tb.end(100000)
+    tb.write(CORE_PARK, 0)
+
+
+SCHED_TESTS = {
+    "gov_load": t_gov_load,
+    "gov_load_long": t_gov_load_long,
+    "gov_overload": t_gov_overload,
+    "gov_inflight": t_gov_inflight,
+    "gov_stall": t_gov_stall,
+    "gov_rx2_mix": t_gov_rx2_mix,
+    "wrr_share": t_wrr_share,
+    "rsv_park": t_rsv_park,
+    "park_oldest": t_park_oldest,
+    "park_all": t_park_all,
+    "reconfig": t_reconfig,
+    "reconfig_long": t_reconfig_long,
+    "commit_full": t_commit_full,
+    "mixed_core": t_mixed_core,
+}
+
+
+# EB/N0 OF THE GOVERNOR TARGET
+
+def sweep(z, points, frames=5000, seed=7):
+    """Mean model iterations at rate 3/4 (family a), early termination on, MAX_ITER 8."""
+    code = codes.load_code("a", "34", z)
+    for ebn0 in points:
+        rng = np.random.default_rng(seed)
+        counts = []
+        for _ in range(frames // 500):
+            info = rng.integers(0, 2, (500, code.k), dtype=np.uint8)
+            words = fixed.encode_batch(code, info)
+            raw = channel.transmit(words, ebn0, code.k / code.n, rng)
+            llrs = np.clip(np.rint(np.clip(channel.SCALE * raw, -16, 15)), -15, 15)
+            counts.append(fixed.decode_batch(code, llrs.astype(np.int64), 8, True)["iterations"])
+        counts = np.concatenate(counts)
+        print(f"Z {z} Eb/N0 {ebn0:.2f} dB: mean {counts.mean():.3f} iterations, "
+              f"{np.mean(counts >= 6):.4f} at 6 or more")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--z", type=int, default=64)
+    parser.add_argument("--frames", type=int, default=5000)
+    parser.add_argument("points", type=float, nargs="+")
+    args = parser.parse_args()
+    sweep(args.z, args.points, args.frames)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
