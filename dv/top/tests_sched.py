@@ -97,19 +97,25 @@ def frame_with_limit(tb, port, entry, limit):
 # GOVERNOR
 
 def t_gov_load(tb, frames=300):
-    """Rate 3/4 at the 3.5-iteration point, back to back, egress ready, reset settings."""
-    assert tb.build == "trx"
+    """Rate 3/4 at the 3.5-iteration point on every port, back to back, egress ready.
+
+    The governor keeps its reset settings.
+    """
     one_code(tb)
     tb.backpressure(100, 0, 0)
-    tb.hold(0)
-    iterations = awgn_block(tb, 0, frames, TARGET_EBN0[tb.z])
-    model_figure(tb, "stream0", iterations)
-    tb.release(0)
+    for p in range(tb.ports):
+        tb.hold(p)
+        iterations = awgn_block(tb, p, frames, TARGET_EBN0[tb.z])
+        model_figure(tb, f"stream{p}", iterations)
+    for p in range(tb.ports):
+        tb.release(p)
     tb.cmd("GMARK")
     tb.end(100000)
-    tb.cmd("TPUT 0 0")
-    tb.cmd("GCUT 0 0 99")
-    tb.cmd("LAT 0 1000000")
+    for p in range(tb.ports):
+        tb.cmd(f"TPUT {p} 0")
+    for s in streams(tb):
+        tb.cmd(f"GCUT {s} 0 99")
+        tb.cmd(f"LAT {s} 1000000")
     tb.cmd(f"PEAK lbuf_peak {LBUF_OCC:x} 16 5 16")
 
 
@@ -119,18 +125,20 @@ def t_gov_load_long(tb):
 
 def t_gov_overload(tb, frames=300):
     """Rate 3/4 below the 3.5-iteration point: frames are cut, each one bit-exact."""
-    assert tb.build == "trx"
     one_code(tb)
     tb.backpressure(100, 0, 0)
-    tb.hold(0)
-    iterations = awgn_block(tb, 0, frames, OVERLOAD_EBN0[tb.z])
-    model_figure(tb, "stream0", iterations)
-    tb.release(0)
+    for p in range(tb.ports):
+        tb.hold(p)
+        iterations = awgn_block(tb, p, frames, OVERLOAD_EBN0[tb.z])
+        model_figure(tb, f"stream{p}", iterations)
+    for p in range(tb.ports):
+        tb.release(p)
     tb.cmd("GMARK")
     tb.end(200000)
-    tb.cmd("GCUT 0 1 10000")
-    tb.cmd("TPUT 0 1000000")
-    tb.cmd(f"PRINT gov_sts_after {GOV_STS:x}")
+    for s in streams(tb):
+        tb.cmd(f"GCUT {s} 1 10000")
+    for p in range(tb.ports):
+        tb.cmd(f"TPUT {p} 1000000")
 
 
 def boundaries_after(rel_low, rel_high, layers):
@@ -155,10 +163,10 @@ def t_gov_inflight(tb):
     is then enabled with a threshold of 1. A frame whose stopping point is
     clear from its timing must stop exactly there.
     """
-    assert tb.build == "trx"
     one_code(tb, et=False)
     code = codes.load_code("a", "34", tb.z)
     slots = 4 * tb.cores
+    spacing = 5 if tb.build == "trx" else 10  # cycles a full-length frame takes on port 0
     tb.write(GOV_THR[0], 0)
     tb.backpressure(100, 0, 0)
     checked = 0
@@ -168,7 +176,7 @@ def t_gov_inflight(tb):
         # cycles after the idle and the limit reaches the cores within three more
         change = (idle + 2, idle + 8)
         for k in range(slots):
-            behind = 5 * (slots - k)
+            behind = spacing * (slots - k)
             firsts = boundaries_after(change[0] + behind, change[1] + behind, code.rows)
             stops = {min(8, max(n, limit, 2)) for n in firsts}
             if len(stops) > 1:
@@ -193,24 +201,33 @@ def t_gov_inflight(tb):
     tb.end()
 
 
-def t_gov_stall(tb, frames=400):
-    """TRX at the 3.5-iteration point: a 300-cycle egress stall fills the buffer and cuts nothing."""
-    assert tb.build == "trx"
+def t_gov_stall(tb, frames=None):
+    """The 3.5-iteration point at full load: egress stalls of 300 and 600 cycles cut nothing.
+
+    The longer stall fills the buffer.
+    """
     one_code(tb)
     tb.backpressure(100, 0, 0)
-    tb.hold(0)
-    iterations = awgn_block(tb, 0, frames, TARGET_EBN0[tb.z])
-    model_figure(tb, "stream0", iterations)
-    tb.release(0)
+    frames = frames or 700 // tb.ports
+    for p in range(tb.ports):
+        tb.hold(p)
+        iterations = awgn_block(tb, p, frames, TARGET_EBN0[tb.z])
+        model_figure(tb, f"stream{p}", iterations)
+    for p in range(tb.ports):
+        tb.release(p)
     tb.idle(400)
-    tb.cmd("GMARK")
-    tb.cmd("HOLD 1")
-    tb.idle(300)
-    tb.read(LBUF_OCC, 16, 0x1F)
-    tb.cmd(f"PRINT rob_occ_in_stall {ROB_OCC:x}")
-    tb.cmd("HOLD 0")
-    tb.idle(800)
-    tb.cmd("GCUT 0 0 0")
+    for stall in (300, 600):
+        tb.cmd("GMARK")
+        tb.cmd("HOLD 1")
+        tb.idle(stall - 10)
+        tb.cmd(f"PRINT lbuf_occ_end_of_{stall}_stall {LBUF_OCC:x}")
+        tb.cmd(f"PRINT rob_occ_end_of_{stall}_stall {ROB_OCC:x}")
+        if stall == 600:
+            tb.cmd("LBUFSUM 16")
+        tb.cmd("HOLD 0")
+        tb.idle(800)
+        for s in streams(tb):
+            tb.cmd(f"GCUT {s} 0 0")
     tb.end(100000)
 
 
