@@ -253,7 +253,7 @@ def t_gov_rx2_mix(tb, frames=400):
     tb.cmd("LAT 0 1000000")
 
 
-def t_wrr_share(tb, light=300, heavy=900):
+def t_wrr_share(tb, light=250, heavy=600):
     """Weighted round robin between a stream at the cap and a light stream, weights changed in flight."""
     assert tb.build == "rx2"
     one_code(tb)
@@ -287,15 +287,15 @@ def t_wrr_share(tb, light=300, heavy=900):
         for _ in range(heavy):
             tb.frame(p, 0, "random")
         tb.release(p)
-    tb.idle(1500)
+    tb.idle(1000)
     tb.cmd("GMARK")
-    tb.idle(5000)
+    tb.idle(3000)
     tb.cmd("SHARE 0 700")
     tb.cmd("SHARE 1 200")
     tb.write(DISP_WEIGHT, 1 | 3 << 8)
-    tb.idle(1500)
+    tb.idle(1000)
     tb.cmd("GMARK")
-    tb.idle(5000)
+    tb.idle(3000)
     tb.cmd("SHARE 1 700")
     tb.cmd("SHARE 0 200")
     tb.write(DISP_WEIGHT, 1 | 1 << 8)

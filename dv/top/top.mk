@@ -104,9 +104,11 @@ TOPTB_SCHED16_TESTS := gov_load gov_overload gov_inflight gov_stall park_oldest 
   reconfig commit_full
 TOPTB_SCHED_RX2_ONLY := gov_rx2_mix wrr_share rsv_park mixed_core
 TOPTB_SCHED64_TESTS := gov_load
-TOPTB_SCHED_TRX16_FAIL ?= $(TOPTB_SCHED16_TESTS)
-TOPTB_SCHED_RX216_FAIL ?= $(TOPTB_SCHED16_TESTS) $(TOPTB_SCHED_RX2_ONLY)
-TOPTB_SCHED_TRX64_FAIL ?= $(TOPTB_SCHED64_TESTS)
+# Known failures, each for the reason given above its line
+# The governor, weighted round robin and reserves are not merged yet
+TOPTB_SCHED_TRX16_FAIL ?= gov_overload gov_inflight
+TOPTB_SCHED_RX216_FAIL ?= gov_overload gov_inflight gov_rx2_mix wrr_share rsv_park
+TOPTB_SCHED_TRX64_FAIL ?=
 TOPTB_SCHED_RX264_FAIL ?=
 TOPTB_SCHED_TRX16 = $(filter-out $(TOPTB_SCHED_TRX16_FAIL),$(TOPTB_SCHED16_TESTS))
 TOPTB_SCHED_RX216 = $(filter-out $(TOPTB_SCHED_RX216_FAIL),$(TOPTB_SCHED16_TESTS) \
