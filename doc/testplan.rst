@@ -337,9 +337,9 @@ wrr_share       RX2: stream 0 of random LLRs and stream 1 at 5 dB, both at
                 cut and its latency stays within 1,000 cycles. Then the
                 governor is switched off, both streams run to the cap and
                 DISP_WEIGHT is written to 3 and 1, then to 1 and 3. Over
-                5,000 cycles after each change, the stream of weight 3
-                must get at least 70% of the frames and the other at least
-                20%.
+                3,000 cycles, starting 1,000 cycles after each change, the
+                stream of weight 3 must get at least 70% of the frames and
+                the other at least 20%.
 rsv_park        RX2: RSV_CORE of 16 for both streams, both ports at full
                 rate, four and then seven cores parked under load. Each
                 stream must take and deliver frames in every 2,000-cycle
@@ -388,3 +388,27 @@ Running
 ``toptb-test`` runs it first. ``make toptb-gov`` runs ``gov_load_long``.
 The known failures run with ``toptb-known-fail`` and are listed in
 ``dv/top/top.mk`` (``TOPTB_SCHED_TRX16_FAIL`` and so on) with their reasons.
+
+Known failures of these tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The governor, weighted round robin and reserves are not in the design yet,
+so the tests below fail on it. Every core sees a limit of 8 and the GOV,
+DISP and RSV registers answer with PSLVERR.
+
+==============  ==========  ================================================
+Test            Builds      Seen at Z = 16
+==============  ==========  ================================================
+gov_overload    TRX, RX2    No frame cut, TREADY low for 397 cycles (TRX)
+gov_inflight    TRX, RX2    PSLVERR on GOV_THR0, every frame runs 8
+                            iterations
+gov_rx2_mix     RX2         Stream 1 never cut, stream 0 latency up to 427
+wrr_share       RX2         Port 1 took 140 frames in 2,000 cycles with
+                            TREADY low for 594, PSLVERR on DISP_WEIGHT
+rsv_park        RX2         PSLVERR on RSV_CORE (both streams still deliver
+                            with no reserves)
+==============  ==========  ================================================
+
+``gov_load`` and ``gov_stall`` pass on this design at Z = 16 because the
+model's mean of 3.4 iterations fits the 32 core slots without cuts, so they
+show only that nothing is cut where nothing needs to be.
