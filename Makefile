@@ -9,17 +9,21 @@ export TMPDIR ?= /tmp
 export PYTHONPYCACHEPREFIX := $(abspath $(BUILD_DIR))/pycache
 
 # LINT
-# Every shipped build at the product size and at the layout size.
+# Every shipped build at the product size and the layout size, and at the
+# proof size with two cores of two slots, two codes a bank and eight ROB
+# entries.
 BUILDS := trx rx2
-LINT_Z := 64 16
+LINT_Z := 64 16 4
 LINT_RUNS := $(foreach build,$(BUILDS),$(foreach z,$(LINT_Z),$(build).$(z)))
 LINT_WAIVERS := $(RTL_DIR)/lint/btn.vlt
+LINT_PROOF_PARAMS := -GNUM_CORES=2 -GSLOTS=2 -GNUM_CODES=2 -GROB_DEPTH=8
+lint_params = -GZ=$(subst .,,$(suffix $*)) $(if $(filter .4,$(suffix $*)),$(LINT_PROOF_PARAMS))
 
 # Slang adds its extra checks and its driver analysis. Unused signals are left
 # to Verilator, whose waivers name each one. Casts to a named width are house
 # style even where the type already matches, so useless-cast is off. Each build
-# reads only part of the shared package, and the encoder's table port and (in
-# RX2) the top's encoder ports are open because the encoder is not built yet.
+# reads only part of the shared package, and RX2 leaves the top's encoder ports
+# open because it has no encoder.
 # Assertions that hold for one build only have a constant antecedent in the
 # other, so seq-no-match is off.
 SLANG_FLAGS := -Wextra -Wunassigned-variable -Wundriven-port -Wno-useless-cast \
@@ -48,13 +52,11 @@ lint: $(addprefix lint-verilator-,$(LINT_RUNS)) $(addprefix lint-slang-,$(LINT_R
 
 lint-verilator-%:
 	$(VERILATOR) -Wall --lint-only $(LINT_WAIVERS) \
-	  -F $(RTL_DIR)/btn_$(basename $*).f --top-module btn_$(basename $*) \
-	  -GZ=$(subst .,,$(suffix $*))
+	  -F $(RTL_DIR)/btn_$(basename $*).f --top-module btn_$(basename $*) $(lint_params)
 
 lint-slang-%:
 	$(SLANG) -q --error-limit=20 $(SLANG_FLAGS) -Werror \
-	  -F $(RTL_DIR)/btn_$(basename $*).f --top btn_$(basename $*) \
-	  -GZ=$(subst .,,$(suffix $*))
+	  -F $(RTL_DIR)/btn_$(basename $*).f --top btn_$(basename $*) $(lint_params)
 
 elab: $(addprefix elab-,$(ELAB_RUNS))
 	@echo "elab: $(words $(ELAB_RUNS)) reads without latches, loops or driver faults"
@@ -90,10 +92,13 @@ include dv/mutants/mutants.mk
 # BUILD_DIR, and a suite whose rules are missing fails the target.
 export CORE_BUILD := $(abspath $(BUILD_DIR))/coretb
 export TOPTB_BUILD := $(abspath $(BUILD_DIR))/toptb
-SUITE_FILES := dv/core/core.mk dv/top/top.mk
+export STAT_BUILD := $(abspath $(BUILD_DIR))/stat
+export ENC_BUILD := $(abspath $(BUILD_DIR))/enctb
+SUITE_FILES := dv/core/core.mk dv/enc/enc.mk dv/stat/stat.mk dv/top/top.mk
 include $(wildcard $(SUITE_FILES))
 MISSING_SUITES := $(filter-out $(wildcard $(SUITE_FILES)),$(SUITE_FILES))
 TEST_SUITES := model-test $(if $(wildcard dv/core/core.mk),core-test) \
+  $(if $(wildcard dv/enc/enc.mk),enc-test) $(if $(wildcard dv/stat/stat.mk),stat-test) \
   $(if $(wildcard dv/top/top.mk),toptb-test)
 
 test: $(TEST_SUITES)

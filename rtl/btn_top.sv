@@ -1,6 +1,7 @@
 // Codec top level shared by the TRX and RX2 builds.
 module btn_top
   import btn_pkg::*;
+  import btn_enc_pkg::*;
 #(
     parameter int BUILD = BUILD_TRX,
     parameter int Z = 64,
@@ -45,7 +46,7 @@ module btn_top
     output logic [  COLS_PER_WORD*Z-1:0] o_cw_tdata,
     output logic [                Z-1:0] o_cw_tkeep,
     output logic                         o_cw_tlast,
-    output logic [       TUSER_IN_W-1:0] o_cw_tuser,
+    output logic [       TUSER_CW_W-1:0] o_cw_tuser,
 
     // APB4 AND INTERRUPT
     input  logic                  i_psel,
@@ -168,11 +169,65 @@ module btn_top
   logic         [    NUM_CORES-1:0][   UNLOAD_W-1:0] unload_data;
   core_status_t [    NUM_CORES-1:0]                  unload_status;
 
+  // ENCODER AND ITS CODE-TABLE COPY
+  logic                                              enc_rd_en;
+  logic                                              enc_rd_bank;
+  logic         [       CODE_W-1:0]                  enc_rd_code;
+  logic         [              2:0]                  enc_rd_group;
+  enc_mask_t                                         enc_rd_mask;
+  enc_shift_t                                        enc_rd_shift;
+  enc_stair_t                                        enc_rd_diag;
+  enc_stair_t                                        enc_rd_sub;
+  logic                                              enc_ref_dec;
+  logic                                              enc_ref_dec_bank;
+  logic                                              enc_frame_sent;  // to the statistics
+  logic         [      ENTRY_W-1:0]                  enc_frame_entry;
+
+  // POLICY SETTINGS
+  gov_cfg_t     [  NUM_STREAMS-1:0]                  gov_cfg;
+  disp_cfg_t                                         disp_cfg;
+  logic         [  NUM_STREAMS-1:0]                  abort_next;
+
   // ITERATION LIMIT
-  // Every core sees the full limit until an iteration governor drives this.
   logic         [  NUM_STREAMS-1:0][     ITER_W-1:0] iter_limit;
 
-  assign iter_limit = '{default: ITER_W'(MAX_ITER)};
+  // GOVERNOR AND DISPATCH POLICY
+  logic         [  NUM_STREAMS-1:0][     ITER_W-1:0] gov_limit;
+  logic         [  NUM_STREAMS-1:0]                  core_wait;
+  logic         [  NUM_STREAMS-1:0]                  first_wait;
+  logic         [  NUM_STREAMS-1:0][  ROB_OCC_W-1:0] rob_held;
+
+  // GOVERNOR
+  btn_gov u_gov (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg(gov_cfg),
+      .i_occupancy(lbuf_occupancy),
+      .i_core_wait(core_wait),
+      .o_limit(gov_limit)
+  );
+
+  assign iter_limit = gov_limit;
+
+  // STATISTICS
+  logic                                       stat_snapshot;
+  logic [   NUM_STREAMS-1:0][ WIN_LOG2_W-1:0] win_log2n;
+  logic                                       win_restart;
+  logic [   NUM_STREAMS-1:0][ WIN_MEAN_W-1:0] win_mean;
+  logic [   NUM_STREAMS-1:0][WIN_COUNT_W-1:0] win_count;
+  logic [   NUM_STREAMS-1:0]                  win_done;
+  logic                                       st_req;
+  logic                                       st_stream;
+  logic [       ENTRY_W-1:0]                  st_entry;
+  logic [STAT_COUNTER_W-1:0]                  st_counter;
+  logic                                       st_ack;
+  logic [        STAT_W-1:0]                  st_rdata;
+  logic [   NUM_STREAMS-1:0]                  stat_in_valid;
+  logic [   NUM_STREAMS-1:0]                  stat_in_ready;
+  logic [   NUM_STREAMS-1:0]                  stat_in_last;
+  logic [   NUM_STREAMS-1:0][    ENTRY_W-1:0] stat_in_entry;
+  logic                                       cw_done;
+  logic [       ENTRY_W-1:0]                  cw_entry;
 
   // REGISTER BLOCK
   btn_csr #(
@@ -181,6 +236,7 @@ module btn_top
       .NUM_CORES(NUM_CORES),
       .SLOTS(SLOTS),
       .NUM_CODES(NUM_CODES),
+      .ROB_DEPTH(ROB_DEPTH),
       .LBUF_OCC_W(LBUF_OCC_W),
       .ROB_OCC_W(ROB_OCC_W)
   ) u_csr (
@@ -209,6 +265,7 @@ module btn_top
       .i_commit_landed(commit_landed),
       .o_early_term(early_term),
       .o_abort(abort),
+      .o_abort_next(abort_next),
       .i_hdr_err(hdr_err),
       .i_len_err(len_err),
       .o_core_park(core_park),
@@ -216,7 +273,72 @@ module btn_top
       .i_lbuf_occupancy(lbuf_occupancy),
       .i_lbuf_peak(lbuf_peak),
       .i_rob_occupancy(rob_occupancy),
-      .i_rob_peak(rob_peak)
+      .i_rob_peak(rob_peak),
+      .o_gov_cfg(gov_cfg),
+      .i_gov_limit(iter_limit),
+      .o_disp_cfg(disp_cfg),
+      .o_stat_snapshot(stat_snapshot),
+      .o_win_log2n(win_log2n),
+      .o_win_restart(win_restart),
+      .i_win_mean(win_mean),
+      .i_win_count(win_count),
+      .i_win_done(win_done),
+      .o_st_req(st_req),
+      .o_st_stream(st_stream),
+      .o_st_entry(st_entry),
+      .o_st_counter(st_counter),
+      .i_st_ack(st_ack),
+      .i_st_rdata(st_rdata)
+  );
+
+  // STATISTICS
+  // Stream p counts at LLR port p. TRX stream 1 counts at the encoder input,
+  // and its encoded frames come from the encoder output.
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_stat_port
+    assign stat_in_valid[port] = i_llr_tvalid[port];
+    assign stat_in_ready[port] = o_llr_tready[port];
+    assign stat_in_last[port]  = i_llr_tlast[port];
+    assign stat_in_entry[port] = i_llr_tuser[port][ENTRY_W-1:0];
+  end
+
+  if (BUILD == BUILD_TRX) begin : g_stat_enc
+    assign stat_in_valid[1] = i_enc_tvalid;
+    assign stat_in_ready[1] = o_enc_tready;
+    assign stat_in_last[1]  = i_enc_tlast;
+    assign stat_in_entry[1] = i_enc_tuser[ENTRY_W-1:0];
+  end
+
+  assign cw_done  = enc_frame_sent;
+  assign cw_entry = enc_frame_entry;
+
+  btn_stat #(
+      .BUILD(BUILD)
+  ) u_stat (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_in_valid(stat_in_valid),
+      .i_in_ready(stat_in_ready),
+      .i_in_last(stat_in_last),
+      .i_in_entry(stat_in_entry),
+      .i_in_abort(abort),
+      .i_out_valid(o_out_tvalid),
+      .i_out_ready(i_out_tready),
+      .i_out_last(o_out_tlast),
+      .i_out_status(o_out_tuser),
+      .i_cw_done(cw_done),
+      .i_cw_entry(cw_entry),
+      .i_snapshot(stat_snapshot),
+      .i_win_log2n(win_log2n),
+      .i_win_restart(win_restart),
+      .o_win_mean(win_mean),
+      .o_win_count(win_count),
+      .o_win_done(win_done),
+      .i_rd_req(st_req),
+      .i_rd_stream(st_stream),
+      .i_rd_entry(st_entry),
+      .i_rd_counter(st_counter),
+      .o_rd_ack(st_ack),
+      .o_rd_data(st_rdata)
   );
 
   // CODE TABLE
@@ -243,18 +365,22 @@ module btn_top
       .i_ref_inc_bank(ref_inc_bank),
       .i_ref_dec(ref_dec),
       .i_ref_dec_bank(ref_dec_bank),
+      .i_enc_ref_dec(enc_ref_dec),
+      .i_enc_ref_dec_bank(enc_ref_dec_bank),
       .o_code_cfg(code_cfg),
       .i_row_rd_en(row_rd_en),
       .i_row_rd_bank(row_rd_bank),
       .i_row_rd_code(row_rd_code),
       .i_row_rd_group(row_rd_group),
       .o_row_rd_rows(row_rd_rows),
-      .i_enc_rd_en(1'b0),
-      .i_enc_rd_bank(1'b0),
-      .i_enc_rd_code('0),
-      .i_enc_rd_group('0),
-      .o_enc_rd_mask(),
-      .o_enc_rd_shift()
+      .i_enc_rd_en(enc_rd_en),
+      .i_enc_rd_bank(enc_rd_bank),
+      .i_enc_rd_code(enc_rd_code),
+      .i_enc_rd_group(enc_rd_group),
+      .o_enc_rd_mask(enc_rd_mask),
+      .o_enc_rd_shift(enc_rd_shift),
+      .o_enc_rd_diag(enc_rd_diag),
+      .o_enc_rd_sub(enc_rd_sub)
   );
 
   // INGRESS PORTS
@@ -277,12 +403,14 @@ module btn_top
         .i_code_cfg(code_cfg),
         .i_early_term(early_term),
         .i_abort(abort[port]),
+        .i_abort_next(abort_next[port]),
         .o_in_frame(in_frame[port]),
         .o_frame_end(frame_end[port]),
         .o_ref_inc(ref_inc[port]),
         .o_ref_bank(ref_inc_bank[port]),
         .o_hdr_err(hdr_err[port]),
         .o_len_err(len_err[port]),
+        .o_first_wait(first_wait[port]),
         .i_alloc_valid(alloc_valid[port]),
         .i_alloc_slot(alloc_slot[port]),
         .o_alloc_take(alloc_take[port]),
@@ -298,15 +426,9 @@ module btn_top
     assign alloc_stream[port] = 1'(port);
   end
 
-  // Stream 1 of TRX belongs to the encoder, which is not built yet. Its port
-  // stays between frames, so commits on it land at once and its abort is void.
+  // TRX stream 1 has no LLR port, and the policy has no effect in TRX.
   for (genvar stream = NUM_PORTS; stream < NUM_STREAMS; stream++) begin : g_no_ing
-    assign in_frame[stream] = 1'b0;
-    assign frame_end[stream] = 1'b0;
-    assign ref_inc[stream] = 1'b0;
-    assign ref_inc_bank[stream] = 1'b0;
-    assign hdr_err[stream] = 1'b0;
-    assign len_err[stream] = 1'b0;
+    assign first_wait[stream] = 1'b0;
   end
 
   // LLR BUFFER
@@ -321,6 +443,8 @@ module btn_top
       .o_alloc_slot(alloc_slot),
       .i_alloc_take(alloc_take),
       .i_alloc_stream(alloc_stream),
+      .i_rsv(disp_cfg.rsv_lbuf),
+      .i_first_wait(first_wait),
       .i_wr_valid(wr_valid),
       .o_wr_ready(wr_ready),
       .i_wr_slot(wr_slot),
@@ -348,7 +472,8 @@ module btn_top
       .BUILD(BUILD),
       .NUM_CORES(NUM_CORES),
       .SLOTS(SLOTS),
-      .LBUF_SLOTS(LBUF_SLOTS)
+      .LBUF_SLOTS(LBUF_SLOTS),
+      .ROB_DEPTH(ROB_DEPTH)
   ) u_disp (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -372,6 +497,9 @@ module btn_top
       .i_rob_alloc_tag(rob_alloc_tag),
       .o_rob_alloc(rob_alloc),
       .o_rob_alloc_info(rob_alloc_info),
+      .i_rob_held(rob_held),
+      .i_cfg(disp_cfg),
+      .o_core_wait(core_wait),
       .i_core_park(core_park),
       .i_slot_free(slot_free),
       .o_load_valid(disp_load_valid),
@@ -546,17 +674,71 @@ module btn_top
       .o_out_tlast(o_out_tlast),
       .o_out_tuser(o_out_tuser),
       .o_occupancy(rob_occupancy),
-      .o_occupancy_peak(rob_peak)
+      .o_occupancy_peak(rob_peak),
+      .o_stream_occupancy(rob_held)
   );
 
-  // ENCODER PORTS
-  // The encoder is not built yet, so its ports stay idle.
-  assign o_enc_tready = 1'b0;
-  assign o_cw_tvalid  = 1'b0;
-  assign o_cw_tdata   = '0;
-  assign o_cw_tkeep   = '0;
-  assign o_cw_tlast   = 1'b0;
-  assign o_cw_tuser   = '0;
+  // ENCODER
+  // TRX encodes stream 1, so its frame events and releases come from the
+  // encoder. RX2 has no encoder and its encoder ports stay idle.
+  if (BUILD == BUILD_TRX) begin : g_enc
+    btn_enc #(
+        .Z(Z),
+        .NUM_CODES(NUM_CODES)
+    ) u_enc (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_enc_tvalid(i_enc_tvalid),
+        .o_enc_tready(o_enc_tready),
+        .i_enc_tdata(i_enc_tdata),
+        .i_enc_tkeep(i_enc_tkeep),
+        .i_enc_tlast(i_enc_tlast),
+        .i_enc_tuser(i_enc_tuser),
+        .o_cw_tvalid(o_cw_tvalid),
+        .i_cw_tready(i_cw_tready),
+        .o_cw_tdata(o_cw_tdata),
+        .o_cw_tkeep(o_cw_tkeep),
+        .o_cw_tlast(o_cw_tlast),
+        .o_cw_tuser(o_cw_tuser),
+        .i_map(map_active[NUM_STREAMS-1]),
+        .i_code_cfg(code_cfg),
+        .i_abort(abort[NUM_STREAMS-1]),
+        .i_abort_next(abort_next[NUM_STREAMS-1]),
+        .o_in_frame(in_frame[NUM_STREAMS-1]),
+        .o_frame_end(frame_end[NUM_STREAMS-1]),
+        .o_ref_inc(ref_inc[NUM_STREAMS-1]),
+        .o_ref_bank(ref_inc_bank[NUM_STREAMS-1]),
+        .o_hdr_err(hdr_err[NUM_STREAMS-1]),
+        .o_len_err(len_err[NUM_STREAMS-1]),
+        .o_ref_dec(enc_ref_dec),
+        .o_ref_dec_bank(enc_ref_dec_bank),
+        .o_frame_sent(enc_frame_sent),
+        .o_frame_entry(enc_frame_entry),
+        .o_enc_rd_en(enc_rd_en),
+        .o_enc_rd_bank(enc_rd_bank),
+        .o_enc_rd_code(enc_rd_code),
+        .o_enc_rd_group(enc_rd_group),
+        .i_enc_rd_mask(enc_rd_mask),
+        .i_enc_rd_shift(enc_rd_shift),
+        .i_enc_rd_diag(enc_rd_diag),
+        .i_enc_rd_sub(enc_rd_sub)
+    );
+  end else begin : g_no_enc
+    assign enc_rd_en        = 1'b0;
+    assign enc_rd_bank      = 1'b0;
+    assign enc_rd_code      = '0;
+    assign enc_rd_group     = '0;
+    assign enc_ref_dec      = 1'b0;
+    assign enc_ref_dec_bank = 1'b0;
+    assign enc_frame_sent   = 1'b0;
+    assign enc_frame_entry  = '0;
+    assign o_enc_tready     = 1'b0;
+    assign o_cw_tvalid      = 1'b0;
+    assign o_cw_tdata       = '0;
+    assign o_cw_tkeep       = '0;
+    assign o_cw_tlast       = 1'b0;
+    assign o_cw_tuser       = '0;
+  end
 
   // ASSERTIONS
   if (UNLOAD_STAGES > 1) begin : g_unload_stages_check
@@ -595,7 +777,8 @@ module btn_top
   ));
 
   a_reset_idle :
-  assert property (@(posedge i_clk) !i_rst_n |-> !(|o_llr_tready) && !o_out_tvalid && !o_pready);
+  assert property (@(posedge i_clk)
+      !i_rst_n |-> !(|o_llr_tready) && !o_out_tvalid && !o_enc_tready && !o_cw_tvalid && !o_pready);
 `endif
 
 endmodule
