@@ -415,7 +415,9 @@ in the cycle its last egress beat is accepted. An encoded frame of the TRX
 transmit stream counts in FRAMES in the cycle its last coded beat is accepted,
 and its other counters stay 0. The backpressure cycles of a frame are added
 in the cycle its last input beat is accepted (or its frame is closed by an
-abort), so cycles of a frame that never ends are never counted. Frames
+abort), so cycles of a frame that never ends are never counted. A stall in
+the cycle in which an abort closes a frame counts against the next frame,
+because a beat offered in that cycle is that frame's first beat. Frames
 dropped for a bad header count backpressure too, against their TUSER entry.
 Reset clears every count.
 
@@ -431,7 +433,9 @@ The windowed mean iteration count is kept for each stream that has an egress
 adds its iterations to a sum, and after N = 2^WIN_CFG.LOG2N frames WIN_MEAN
 takes MEAN = floor(256 x sum / N) (iterations with eight fraction bits), its
 WINDOWS count increments, IRQ_STATUS.WIN of the stream is set, and the sum
-and frame count restart from 0. A write to WIN_CFG restarts both windows.
+and frame count restart from 0. A write to WIN_CFG restarts both windows
+(sum and frame count) and keeps MEAN and WINDOWS. A frame delivered in the
+cycle of the write still counts in the old window.
 
 Register map
 ------------
@@ -574,7 +578,8 @@ writing. A bank is active while a valid entry of an active map, or of a shadow
 map whose commit is pending, names it. A bank is referenced while a frame that
 took it at header acceptance has not yet been written to the reorder buffer.
 The reference is released two cycles after the frame's last unload beat is
-written.
+written. An encoder frame holds its bank until the cycle after its last coded
+beat is accepted.
 The data path reads only banks that are not open, and firmware writes only the
 open bank, so a code never changes under a frame.
 
@@ -632,6 +637,12 @@ waiting for a buffer slot keeps the map it was offered under. A frame whose
 first beat is accepted after the landing cycle uses the new map. The port of
 the TRX transmit stream (stream 1) is the encoder input, under the same
 rules.
+
+A pending commit therefore lands in the cycle of its stream's next frame
+boundary and never later. With the source sending full-length frames back to
+back, a frame time is 5 cycles on the TRX LLR port and the encoder input
+(at rate 9/10), and 10 cycles on an RX2 port, so a commit requested during a
+frame lands within that frame time.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
