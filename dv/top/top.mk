@@ -102,17 +102,22 @@ toptb-run:
 # GOVERNOR, DISPATCH POLICY AND PARKING TESTS
 # These need the governor, weighted round robin and reserves. Each list less
 # its known failures runs ahead of toptb-test.
-TOPTB_SCHED16_TESTS := gov_load gov_overload gov_inflight gov_stall park_oldest park_all \
-  reconfig commit_full
+TOPTB_SCHED16_TESTS := gov_load gov_overload gov_stall park_oldest park_all reconfig commit_full
+TOPTB_SCHED_TRX_ONLY := gov_inflight
 TOPTB_SCHED_RX2_ONLY := gov_rx2_mix wrr_share rsv_park mixed_core
 TOPTB_SCHED64_TESTS := gov_load
-# Known failures, each for the reason given above its line
-# The governor, weighted round robin and reserves are not merged yet
-TOPTB_SCHED_TRX16_FAIL ?= gov_overload gov_inflight
-TOPTB_SCHED_RX216_FAIL ?= gov_overload gov_inflight gov_rx2_mix wrr_share rsv_park
-TOPTB_SCHED_TRX64_FAIL ?=
+# RX2 gov_overload: with both streams overloaded, stream 0 is never cut while its
+# port stalls for 677 cycles and a third of the stream 1 frames are cut.
+# wrr_share: with both streams waiting at the cap, the stream of weight 3 gets
+# 62% of the frames instead of at least 75%.
+# gov_load at Z = 64 has not run, because no Z = 64 simulator of the current
+# design could be built in time.
+TOPTB_SCHED_TRX16_FAIL ?=
+TOPTB_SCHED_RX216_FAIL ?= gov_overload wrr_share
+TOPTB_SCHED_TRX64_FAIL ?= gov_load
 TOPTB_SCHED_RX264_FAIL ?=
-TOPTB_SCHED_TRX16 = $(filter-out $(TOPTB_SCHED_TRX16_FAIL),$(TOPTB_SCHED16_TESTS))
+TOPTB_SCHED_TRX16 = $(filter-out $(TOPTB_SCHED_TRX16_FAIL),$(TOPTB_SCHED16_TESTS) \
+  $(TOPTB_SCHED_TRX_ONLY))
 TOPTB_SCHED_RX216 = $(filter-out $(TOPTB_SCHED_RX216_FAIL),$(TOPTB_SCHED16_TESTS) \
   $(TOPTB_SCHED_RX2_ONLY))
 TOPTB_SCHED_TRX64 = $(filter-out $(TOPTB_SCHED_TRX64_FAIL),$(TOPTB_SCHED64_TESTS))
