@@ -393,8 +393,12 @@ Results
 ~~~~~~~
 
 We ran the RX2 tests at Z = 16 on the design with the governor, the
-weighted round robin and the reserves merged. Nine passed. The TRX runs at
-Z = 16 and ``gov_load`` at Z = 64 have not been run on that design.
+weighted round robin and the reserves merged. Nine passed. On that design
+every TRX test fails the bench check that the encoder ports stay idle,
+because the encoder now raises its TREADY after reset, so no TRX figure was
+taken. Before the merge, with no governor, every TRX test passed except
+``gov_overload`` and ``gov_inflight``. ``gov_load`` has not been run at
+Z = 64.
 
 ===========  ==============================================================
 Test         Figures
@@ -423,6 +427,8 @@ wrr_share        RX2       With the governor off and both streams waiting
                            at the cap, weights 3 and 1 give stream 0 176
                            of 281 frames (63%), and weights 1 and 3 give
                            stream 1 177 of 283.
+Every test      TRX       Fails the bench check that the encoder ports
+                           stay idle.
 gov_load         TRX       Not run at Z = 64, because the simulator build
                            did not finish in time.
 ===============  ========  ===============================================
