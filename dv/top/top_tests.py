@@ -14,6 +14,7 @@ from gen_top import (COMMIT, COMMIT_STS, CORE_PARK, CORE_STS, CT_WSEL, CTRL, DIS
                      ING_ABORT, IRQ_ENABLE, IRQ_STATUS, LBUF_OCC, LEN_ERR, MCS_ACTIVE, MCS_SHADOW,
                      NO_BLOCK, RATE_NAMES, ROB_OCC, RSV_ROB, WIN_CFG, WIN_MEAN, Bench, code_addr,
                      codes, ct_addr, mcs_word, stat_addr)
+from tests_sched import SCHED_TESTS
 
 
 # SETUP HELPERS
@@ -1347,6 +1348,7 @@ TESTS = {
     "reset_busy": t_reset_busy,
     "reset_busy_long": t_reset_busy_long,
 }
+TESTS.update(SCHED_TESTS)
 
 
 # RUNNER
