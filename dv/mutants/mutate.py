@@ -89,6 +89,8 @@ TOP_TESTS = {
     "csr": "top:trx_z16_c2:regs",
     "ctab": "top:trx_z16_c2:regs",
     "ing": "top:trx_z16_c2:len_err",
+    "enc": "top:trx_z16_c2:enc_rates+enc_bp",
+    "stat": "top:trx_z16_c2:stat_mixed+stat_window",
 }
 TOP_TEST = "top:trx_z16_c2:rates"
 
