@@ -364,9 +364,12 @@ module btn_top_tb;
     want_status = exp.status;
     want_data = exp.data[FRAME_OUT_W-1:0];
     seen_iter = int'(seen_status[20:17]);
-    if (seen_status !== want_status && seen_status[22] && seen_iter != int'(want_status[20:17])) begin
+    // A frame stopped early by the iteration limit is checked against the model's
+    // state after the iterations it ran. Its last iteration may have been clean
+    // (early termination off), and then it is no governor cut.
+    if (seen_status !== want_status && seen_iter < int'(want_status[20:17])) begin
       if (!gov_present)
-        fail($sformatf("stream %0d frame %0d: governor cut with no governor built", stream,
+        fail($sformatf("stream %0d frame %0d: stopped early with no governor built", stream,
                        exp.index));
       foreach (exp.history[h]) begin
         if (exp.history[h].iteration == seen_iter) begin
@@ -374,10 +377,10 @@ module btn_top_tb;
           want_status[16:5] = 12'(exp.history[h].flips);
           want_status[20:17] = 4'(seen_iter);
           want_status[21] = exp.history[h].clean;
-          want_status[22] = 1'b1;
+          want_status[22] = !exp.history[h].clean;
         end
       end
-      if (seen_iter < 2) fail("governor cut below two iterations");
+      if (seen_iter < 2) fail("stopped by the governor below two iterations");
     end
     if (seen_status !== want_status) begin
       fail($sformatf("stream %0d frame %0d status: %s", stream, exp.index,

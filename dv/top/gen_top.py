@@ -84,7 +84,7 @@ class Bench:
         self.rng = np.random.default_rng(seed)
         self.ports = 2 if build == "rx2" else 1
         self.lanes = (4 if build == "rx2" else 8) * z
-        self.script = ["TIMEOUT 3000000", "GOV 0"]
+        self.script = ["TIMEOUT 3000000", "GOV 1"]
         self.src = [[] for _ in range(self.ports)]
         self.exp = [[] for _ in range(2)]
         self.frame_count = [0] * self.ports

@@ -1207,6 +1207,9 @@ def t_reset_busy(tb, frames=80, after=12):
         tb.entry(s, 0, 0, 0)
     commit_all(tb)
     tb.set_ctrl(False)
+    # The governor would free core slots early, so its steps are off here.
+    for s in range(2):
+        tb.write(GOV_THR[s], 0)
     tb.cmd("HOLD 1")
     for p in range(tb.ports):
         tb.hold(p)
