@@ -86,7 +86,8 @@ module btn_rob_formal
       .o_out_tlast(out_tlast),
       .o_out_tuser(out_tuser),
       .o_occupancy(),
-      .o_occupancy_peak()
+      .o_occupancy_peak(),
+      .o_stream_occupancy()
   );
 
   // DISPATCHER
@@ -237,14 +238,18 @@ module btn_rob_formal
   logic [      IDX_W-1:0]            complete_index;
   logic [      IDX_W-1:0]            pick_index;
   logic [      IDX_W-1:0]            free_index;
-  logic                              choose;
+  logic                              load;
+  logic                              swap;
   logic                              entry_free;
+  logic [      IDX_W-1:0]            cur_index;
 
   assign alloc_index    = alloc_tag[IDX_W-1:0];
   assign complete_index = complete_tag[IDX_W-1:0];
   assign pick_index     = u_rob.pick_entry[IDX_W-1:0];
   assign free_index     = u_rob.entry_free_id[IDX_W-1:0];
-  assign choose         = u_rob.choose;
+  assign load           = u_rob.load;
+  assign swap           = u_rob.swap;
+  assign cur_index      = u_rob.cur_entry_r;
   assign entry_free     = u_rob.entry_free;
 
   always_ff @(posedge i_clk) begin
@@ -262,9 +267,13 @@ module btn_rob_formal
       if (complete) begin
         ghost_done_r[complete_index] <= 1'b1;
       end
-      if (choose) begin
+      if (load) begin
         ghost_chosen_r[pick_index] <= 1'b1;
         seq_chosen_r[u_rob.pick]   <= seq_chosen_r[u_rob.pick] + 1'b1;
+      end
+      if (swap) begin
+        ghost_chosen_r[cur_index]      <= 1'b0;
+        seq_chosen_r[u_rob.last_out_r] <= seq_chosen_r[u_rob.last_out_r] - 1'b1;
       end
       if (entry_free) begin
         ghost_use_r[free_index] <= 1'b0;
@@ -273,6 +282,17 @@ module btn_rob_formal
   end
 
   // INDUCTION INVARIANTS
+  logic                   fresh;  // chosen frame with no beat read, which may still go back
+  logic [NUM_STREAMS-1:0] tail_live;
+
+  assign fresh = u_rob.cur_valid_r && u_rob.cur_fresh_r;
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      tail_live[s] = (u_rob.list_count_r[s] != '0) || (fresh && (u_rob.last_out_r == 1'(s)));
+    end
+  end
+
   logic [DEPTH:0] use_count;
   logic [IDX_W-1:0] free_slot;
 
@@ -291,10 +311,10 @@ module btn_rob_formal
   // frames on their way out, from the read sequence to the egress word
   localparam int STAGES = 4;
   logic           [STAGES-1:0]            stage_valid;
-  logic           [STAGES-1:0][TAG_W-1:0] stage_entry;
+  logic           [STAGES-1:0][IDX_W-1:0] stage_entry;
   egress_status_t [STAGES-1:0]            stage_user;
-  localparam int ENTRY_LSB = TAG_W;  // above the buffer number
-  localparam int USER_LSB = 2 * TAG_W;
+  localparam int ENTRY_LSB = IDX_W;  // above the buffer number
+  localparam int USER_LSB = 2 * IDX_W;
 
   logic [STAGES-1:0] stage_last;
 
@@ -310,10 +330,10 @@ module btn_rob_formal
     stage_entry[1] = u_rob.side_entry_r;
     stage_user[1]  = u_rob.side_user_r;
     stage_valid[2] = u_rob.u_out.skid_valid_r;
-    stage_entry[2] = u_rob.u_out.skid_data_r[ENTRY_LSB+:TAG_W];
+    stage_entry[2] = u_rob.u_out.skid_data_r[ENTRY_LSB+:IDX_W];
     stage_user[2]  = u_rob.u_out.skid_data_r[USER_LSB+:TUSER_OUT_W];
     stage_valid[3] = u_rob.u_out.head_valid_r;
-    stage_entry[3] = u_rob.u_out.head_data_r[ENTRY_LSB+:TAG_W];
+    stage_entry[3] = u_rob.u_out.head_data_r[ENTRY_LSB+:IDX_W];
     stage_user[3]  = u_rob.u_out.head_data_r[USER_LSB+:TUSER_OUT_W];
   end
 
@@ -374,17 +394,19 @@ module btn_rob_formal
         assert (SEQ_W'(u_rob.list_count_r[s]) == SEQ_W'(seq_in_r[s] - seq_chosen_r[s]));
         if (u_rob.list_count_r[s] != '0) begin
           assert (32'(u_rob.list_head_r[s]) < DEPTH);
-          assert (32'(u_rob.list_tail_r[s]) < DEPTH);
           assert (ghost_use_r[u_rob.list_head_r[s][IDX_W-1:0]]);
           assert (ghost_stream_r[u_rob.list_head_r[s][IDX_W-1:0]] == 1'(s));
           assert (ghost_seq_r[u_rob.list_head_r[s][IDX_W-1:0]] == seq_chosen_r[s]);
+        end
+        if (tail_live[s]) begin
+          assert (32'(u_rob.list_tail_r[s]) < DEPTH);
           assert (ghost_use_r[u_rob.list_tail_r[s][IDX_W-1:0]]);
           assert (ghost_stream_r[u_rob.list_tail_r[s][IDX_W-1:0]] == 1'(s));
           assert (ghost_seq_r[u_rob.list_tail_r[s][IDX_W-1:0]] == seq_in_r[s] - 1'b1);
         end
       end
       for (int e = 0; e < DEPTH; e++) begin
-        if (ghost_use_r[e] && !ghost_chosen_r[e]
+        if (ghost_use_r[e] && (!ghost_chosen_r[e] || (fresh && (cur_index == IDX_W'(e))))
             && (ghost_seq_r[e] != seq_in_r[ghost_stream_r[e]] - 1'b1)) begin
           assert (32'(u_rob.next_r[e]) < DEPTH);
           assert (ghost_use_r[u_rob.next_r[e][IDX_W-1:0]]);
@@ -450,6 +472,16 @@ module btn_rob_formal
       end
       if (u_rob.cur_valid_r) begin
         assert (u_rob.cur_beat_r <= u_rob.cur_last_beat_r);
+        assert (u_rob.last_out_r == stage_user[0].stream);
+      end
+      if (fresh) begin
+        assert (u_rob.cur_beat_r == '0);
+        assert (ghost_seq_r[cur_index] == seq_chosen_r[stage_user[0].stream] - 1'b1);
+        for (int k = 1; k < STAGES; k++) begin
+          if (stage_valid[k]) begin
+            assert (stage_entry[k] != cur_index);
+          end
+        end
       end
 
       // cores unloading
