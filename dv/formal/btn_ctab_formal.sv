@@ -25,7 +25,11 @@ module btn_ctab_formal
     input logic [NUM_STREAMS-1:0]              i_ref_inc,
     input logic [NUM_STREAMS-1:0][ENTRY_W-1:0] i_ref_inc_entry,
     input logic                                i_ref_dec,
-    input logic                                i_ref_dec_bank
+    input logic                                i_ref_dec_bank,
+
+    // FREE ENCODER RELEASE
+    input logic i_enc_ref_dec,
+    input logic i_enc_ref_dec_bank
 );
 
   localparam int COUNT_W = 8;
@@ -73,6 +77,8 @@ module btn_ctab_formal
       .i_ref_inc_bank(ref_inc_bank),
       .i_ref_dec(i_ref_dec),
       .i_ref_dec_bank(i_ref_dec_bank),
+      .i_enc_ref_dec(i_enc_ref_dec),
+      .i_enc_ref_dec_bank(i_enc_ref_dec_bank),
       .o_code_cfg(code_cfg),
       .i_row_rd_en(1'b0),
       .i_row_rd_bank(1'b0),
@@ -84,7 +90,9 @@ module btn_ctab_formal
       .i_enc_rd_code('0),
       .i_enc_rd_group('0),
       .o_enc_rd_mask(),
-      .o_enc_rd_shift()
+      .o_enc_rd_shift(),
+      .o_enc_rd_diag(),
+      .o_enc_rd_sub()
   );
 
   // REGISTER MASTER
@@ -132,9 +140,11 @@ module btn_ctab_formal
   end
 
   // BANK REFERENCES
-  // A header takes the bank of a valid entry of its stream's active map, and
-  // the ROB releases only banks that frames still hold.
+  // A header takes the bank of a valid entry of its stream's active map. The
+  // ROB and the encoder release only references that frames still hold, and
+  // both may release the same bank in one cycle.
   logic [NUM_BANKS-1:0][COUNT_W-1:0] held_r;
+  logic [NUM_BANKS-1:0][        1:0] released;
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
@@ -144,8 +154,10 @@ module btn_ctab_formal
         assume (32'(held_r[ref_inc_bank[s]]) < MAX_FRAMES);
       end
     end
-    if (i_ref_dec) begin
-      assume (held_r[i_ref_dec_bank] != '0);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      released[b] = 2'(i_ref_dec && (i_ref_dec_bank == 1'(b)))
+                  + 2'(i_enc_ref_dec && (i_enc_ref_dec_bank == 1'(b)));
+      assume (COUNT_W'(released[b]) <= held_r[b]);
     end
   end
 
@@ -157,7 +169,7 @@ module btn_ctab_formal
         held_r[b] <= held_r[b]
                    + COUNT_W'(i_ref_inc[0] && (ref_inc_bank[0] == 1'(b)))
                    + COUNT_W'(i_ref_inc[1] && (ref_inc_bank[1] == 1'(b)))
-                   - COUNT_W'(i_ref_dec && (i_ref_dec_bank == 1'(b)));
+                   - COUNT_W'(released[b]);
       end
     end
   end
@@ -184,9 +196,9 @@ module btn_ctab_formal
   end
 
   // WRITES TO EACH BANK
-  logic      [NUM_BANKS-1:0]                              busy_r;
-  code_cfg_t [NUM_BANKS-1:0][NUM_CODES-1:0]               cfg_r;
-  logic      [NUM_BANKS-1:0]                              shift_write;
+  logic      [NUM_BANKS-1:0]                busy_r;
+  code_cfg_t [NUM_BANKS-1:0][NUM_CODES-1:0] cfg_r;
+  logic      [NUM_BANKS-1:0]                shift_write;
 
   assign shift_write[0] = u_ctab.g_bank[0].u_bank.i_reg_wr_en;
   assign shift_write[1] = u_ctab.g_bank[1].u_bank.i_reg_wr_en;
