@@ -14,6 +14,8 @@ module btn_ctab_sva
     input logic     [NUM_STREAMS-1:0] i_ref_inc_bank,
     input logic                       i_ref_dec,
     input logic                       i_ref_dec_bank,
+    input logic                       i_enc_ref_dec,
+    input logic                       i_enc_ref_dec_bank,
     input logic     [  NUM_BANKS-1:0] i_bank_write
 );
 
@@ -31,7 +33,8 @@ module btn_ctab_sva
         held_r[b] <= held_r[b]
                    + COUNT_W'(i_ref_inc[0] && (i_ref_inc_bank[0] == 1'(b)))
                    + COUNT_W'(i_ref_inc[1] && (i_ref_inc_bank[1] == 1'(b)))
-                   - COUNT_W'(i_ref_dec && (i_ref_dec_bank == 1'(b)));
+                   - COUNT_W'(i_ref_dec && (i_ref_dec_bank == 1'(b)))
+                   - COUNT_W'(i_enc_ref_dec && (i_enc_ref_dec_bank == 1'(b)));
       end
     end
   end

@@ -36,6 +36,8 @@ bind btn_ctab btn_ctab_sva u_ctab_sva (
     .i_ref_inc_bank(i_ref_inc_bank),
     .i_ref_dec(i_ref_dec),
     .i_ref_dec_bank(i_ref_dec_bank),
+    .i_enc_ref_dec(i_enc_ref_dec),
+    .i_enc_ref_dec_bank(i_enc_ref_dec_bank),
     .i_bank_write({g_bank[1].u_bank.i_reg_wr_en, g_bank[0].u_bank.i_reg_wr_en})
 );
 
