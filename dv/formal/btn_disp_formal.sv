@@ -7,6 +7,8 @@ module btn_disp_formal
     parameter int NUM_CORES = 2,
     parameter int SLOTS = 2,
     parameter int LBUF_SLOTS = 16,
+    parameter int ROB_DEPTH = 4,
+    localparam int ROB_OCC_W = $clog2(ROB_DEPTH + 1),
     localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1,
     localparam int LBUF_SLOT_W = $clog2(LBUF_SLOTS)
 ) (
@@ -18,12 +20,14 @@ module btn_disp_formal
     input logic        [NUM_STREAMS-1:0][LBUF_SLOT_W-1:0] i_head_slot,
     input frame_desc_t [NUM_STREAMS-1:0]                  i_head_desc,
 
-    // FREE CODE TABLE, ROB AND CORES
-    input code_cfg_t [NUM_BANKS-1:0][MAX_CODES-1:0] i_code_cfg,
-    input logic                                     i_rob_alloc_ready,
-    input logic      [    TAG_W-1:0]                i_rob_alloc_tag,
-    input logic      [NUM_CORES-1:0]                i_core_park,
-    input logic      [NUM_CORES-1:0][    SLOTS-1:0] i_slot_free
+    // FREE CODE TABLE, ROB, POLICY AND CORES
+    input code_cfg_t [  NUM_BANKS-1:0][MAX_CODES-1:0] i_code_cfg,
+    input logic                                       i_rob_alloc_ready,
+    input logic      [      TAG_W-1:0]                i_rob_alloc_tag,
+    input logic      [NUM_STREAMS-1:0][ROB_OCC_W-1:0] i_rob_held,
+    input disp_cfg_t                                  i_cfg,
+    input logic      [  NUM_CORES-1:0]                i_core_park,
+    input logic      [  NUM_CORES-1:0][    SLOTS-1:0] i_slot_free
 );
 
   localparam int SEQ_W = ENTRY_W;
@@ -102,7 +106,8 @@ module btn_disp_formal
       .BUILD(BUILD),
       .NUM_CORES(NUM_CORES),
       .SLOTS(SLOTS),
-      .LBUF_SLOTS(LBUF_SLOTS)
+      .LBUF_SLOTS(LBUF_SLOTS),
+      .ROB_DEPTH(ROB_DEPTH)
   ) u_disp (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -126,6 +131,9 @@ module btn_disp_formal
       .i_rob_alloc_tag(i_rob_alloc_tag),
       .o_rob_alloc(rob_alloc),
       .o_rob_alloc_info(rob_alloc_info),
+      .i_rob_held(i_rob_held),
+      .i_cfg(i_cfg),
+      .o_core_wait(),
       .i_core_park(i_core_park),
       .i_slot_free(i_slot_free),
       .o_load_valid(load_valid),
@@ -136,6 +144,25 @@ module btn_disp_formal
       .o_load_frame(load_frame),
       .o_core_loading()
   );
+
+  // ROB READY
+  // Only the dispatcher takes ROB entries, so a ready ROB stays ready until
+  // the next allocation.
+  logic rob_ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rob_ready_r <= 1'b0;
+    end else begin
+      rob_ready_r <= i_rob_alloc_ready && !rob_alloc;
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n && rob_ready_r) begin
+      assume (i_rob_alloc_ready);
+    end
+  end
 
   // RECORD OF POPPED AND DECIDED FRAMES
   // The dispatcher stages one frame, so one record per stream covers it.
@@ -182,6 +209,7 @@ module btn_disp_formal
     if (i_rst_n) begin
       // allocation in FIFO order per stream, nothing lost or duplicated
       if (rob_alloc) begin
+        assert (i_rob_alloc_ready);
         assert ((BUILD == BUILD_RX2) || !alloc_stream);
         assert (staged_r[alloc_stream]);
         assert (rob_alloc_info.entry == seq_alloc_r[alloc_stream]);
