@@ -10,8 +10,8 @@ depth 12
 smtbmc yices
 
 [script]
-trx: read_slang -D SYNTHESIS btn_pkg.sv btn_ram_1r1w.sv btn_rob_free.sv btn_rob_out.sv btn_rob_unload.sv btn_rob.sv btn_rob_formal.sv --top btn_rob_formal -GBUILD=0 -GDEPTH=2
-rx2: read_slang -D SYNTHESIS btn_pkg.sv btn_ram_1r1w.sv btn_rob_free.sv btn_rob_out.sv btn_rob_unload.sv btn_rob.sv btn_rob_formal.sv --top btn_rob_formal -GBUILD=1 -GDEPTH=2
+trx: read_slang -D SYNTHESIS btn_pkg.sv btn_ram_1r1w.sv btn_rob_free.sv btn_rob_out.sv btn_rob_unload.sv btn_rob.sv btn_rob_formal.sv --top btn_rob_formal -GBUILD=0 -GDEPTH=3
+rx2: read_slang -D SYNTHESIS btn_pkg.sv btn_ram_1r1w.sv btn_rob_free.sv btn_rob_out.sv btn_rob_unload.sv btn_rob.sv btn_rob_formal.sv --top btn_rob_formal -GBUILD=1 -GDEPTH=3
 prep -top btn_rob_formal
 
 [files]
