@@ -238,4 +238,14 @@ module btn_core_formal
     end
   end
 
+  // REACHABILITY
+`ifdef FORMAL_COVER
+  always_comb begin
+    if (i_rst_n) begin
+      cover (running_r[0] && (u_core.iter_r[0] == ITER_W'(2)));
+      cover (unload_start && (max_iter_r[0] == ITER_W'(3)));
+    end
+  end
+`endif
+
 endmodule

@@ -288,4 +288,14 @@ module btn_ctab_formal
     end
   end
 
+  // REACHABILITY
+`ifdef FORMAL_COVER
+  always_comb begin
+    if (i_rst_n) begin
+      cover (i_enc_ref_dec && (held_r[i_enc_ref_dec_bank] == COUNT_W'(1)));
+      cover (shift_write[0]);
+    end
+  end
+`endif
+
 endmodule

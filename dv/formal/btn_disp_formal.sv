@@ -239,4 +239,15 @@ module btn_disp_formal
     end
   end
 
+  // REACHABILITY
+`ifdef FORMAL_COVER
+  always_comb begin
+    if (i_rst_n) begin
+      cover (rob_alloc && (alloc_stream == 1'b1));
+      cover (rob_alloc && (seq_alloc_r[0] == SEQ_W'(2)));
+      cover (decided_r[TRACK-1]);
+    end
+  end
+`endif
+
 endmodule

@@ -506,4 +506,15 @@ module btn_rob_formal
     end
   end
 
+  // REACHABILITY
+`ifdef FORMAL_COVER
+  always_comb begin
+    if (i_rst_n) begin
+      cover (swap);
+      cover (entry_free && (out_tuser.stream == 1'b1));
+      cover (entry_free && (seq_out_r[0] == SEQ_W'(2)));
+    end
+  end
+`endif
+
 endmodule

@@ -8,13 +8,19 @@ SBY ?= sby
 FORMAL_RUNS := rob_trx rob_rx2 disp_trx disp_rx2 ctab core
 FORMAL_TIMEOUT ?= 600
 
+# Bounded runs in which every cover statement of the wrappers must be reached
+FORMAL_COVERS := cover_rob cover_disp cover_ctab cover_core
+
 formal_file = $(word 1,$(subst _, ,$*))
 formal_task = $(word 2,$(subst _, ,$*))
 
-.PHONY: formal
+.PHONY: formal formal-cover
 
 formal: $(addprefix formal-,$(FORMAL_RUNS))
 	@echo "formal: $(words $(FORMAL_RUNS)) proofs passed"
+
+formal-cover: $(addprefix formal-,$(FORMAL_COVERS))
+	@echo "formal-cover: $(words $(FORMAL_COVERS)) runs reached every cover"
 
 formal-%:
 	@mkdir -p $(FORMAL_BUILD)

@@ -1,0 +1,51 @@
+[tasks]
+rob
+disp
+ctab
+core
+
+[options]
+mode cover
+rob: depth 24
+disp: depth 12
+ctab: depth 12
+core: depth 40
+
+[engines]
+smtbmc yices
+
+[script]
+rob: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_ram_1r1w.sv btn_rob_free.sv btn_rob_out.sv btn_rob_unload.sv btn_rob.sv btn_rob_formal.sv --top btn_rob_formal -GBUILD=1 -GDEPTH=3
+rob: prep -top btn_rob_formal
+disp: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_disp.sv btn_disp_formal.sv --top btn_disp_formal -GBUILD=1
+disp: prep -top btn_disp_formal
+ctab: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_ram_1r1w.sv btn_ram_1p.sv btn_ctab_bank.sv btn_ctab_commit.sv btn_ctab.sv btn_ctab_formal.sv --top btn_ctab_formal
+ctab: prep -top btn_ctab_formal
+ctab: cutpoint btn_ctab_formal/u_ctab.mask_r
+core: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_core_pkg.sv btn_ram_1p.sv btn_cnu.sv btn_core_map.sv btn_core_app.sv btn_core_unload.sv btn_core.sv btn_core_formal.sv --top btn_core_formal
+core: prep -top btn_core_formal
+core: cutpoint btn_core_formal/u_core.p4_flip btn_core_formal/u_core.p4_fail_r
+core: prep -top btn_core_formal
+
+[files]
+../../rtl/btn_pkg.sv
+../../rtl/btn_core_pkg.sv
+../../rtl/btn_ram_1r1w.sv
+../../rtl/btn_ram_1p.sv
+../../rtl/btn_rob_free.sv
+../../rtl/btn_rob_out.sv
+../../rtl/btn_rob_unload.sv
+../../rtl/btn_rob.sv
+../../rtl/btn_disp.sv
+../../rtl/btn_ctab_bank.sv
+../../rtl/btn_ctab_commit.sv
+../../rtl/btn_ctab.sv
+../../rtl/btn_cnu.sv
+../../rtl/btn_core_map.sv
+../../rtl/btn_core_app.sv
+../../rtl/btn_core_unload.sv
+../../rtl/btn_core.sv
+btn_rob_formal.sv
+btn_disp_formal.sv
+btn_ctab_formal.sv
+btn_core_formal.sv
