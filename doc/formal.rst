@@ -25,6 +25,11 @@ undecided or takes longer than ``FORMAL_TIMEOUT`` (600 s each). Results go to
 example ``make formal-rob_rx2``. The target is outside ``make ci`` until
 every unit runs at the top level.
 
+``make formal-cover`` runs the wrappers in bounded cover mode with
+``FORMAL_COVER`` defined, and fails when any cover statement is not reached.
+It shows that the assumptions leave the traffic of interest possible, so a
+proof cannot pass by constraining it away. It is not part of ``make formal``.
+
 Properties
 ----------
 
@@ -49,7 +54,9 @@ lost or duplicated.
   Every egress beat must carry the oldest number of its stream that has not
   left, and a frame must be outstanding. Abstract cores return each pending
   entry once, in any order, with three unload beats from the third cycle
-  after the start.
+  after the start. The delivery choice is followed through its put-back: a
+  chosen frame whose first beat has not been read can return to the head of
+  its list while a frame of the other stream takes its place.
 
 Bank of a frame
 ~~~~~~~~~~~~~~~
@@ -60,12 +67,15 @@ bank it took at header acceptance.
 - ``ctab`` (``btn_ctab``). Active follows the specification (a valid entry
   of an active map, or of a shadow map with its commit pending, names the
   bank). Referenced is the wrapper's own count of header acceptances less
-  releases. No shift write, code setting write or block mask write may reach
-  a bank that is active or referenced, and the code settings of such a bank
-  must hold.
+  releases by the ROB and by the encoder. Both release ports are free, may
+  fire in the same cycle and release only references still held. No shift
+  write, code setting write or block mask write may reach a bank that is
+  active or referenced, and the code settings of such a bank must hold.
 - ``disp``. Each allocation carries the bank of the frame that was popped,
-  the three row reads that follow read that bank and code, and the three
-  load beats carry the ROB entry of the allocation.
+  is made only while the ROB is ready, the three row reads that follow read
+  that bank and code, and the three load beats carry the ROB entry of the
+  allocation. The stream weights, the reserves and the ROB held counts are
+  free inputs, so the result holds for any dispatch policy setting.
 - ``rob``. Every reference release follows the last unload beat of a frame
   by one cycle and names the bank the frame was allocated with, and no
   release happens otherwise.
@@ -94,40 +104,62 @@ Results
 
 Every proof is unbounded. The dispatcher proofs use abc pdr, and the others
 use k-induction with yices, where the depth is the induction length.
-Runtimes are from one run of ``make formal`` (212 s in all) on a shared,
-heavily loaded machine.
+Runtimes are from one run of ``make formal`` (270 s in all) on the shared
+8-core machine with a load average near 20. With less load the ROB runs took
+10 s (TRX) and 76 s (RX2).
 
 ============  =========  =====  ===========  =====  ======  ========
 Run           Unit       Build  Engine       Depth  Result  Runtime
 ============  =========  =====  ===========  =====  ======  ========
-rob_trx       btn_rob    TRX    k-induction  12     pass    10 s
-rob_rx2       btn_rob    RX2    k-induction  12     pass    20 s
-disp_trx      btn_disp   TRX    pdr          --     pass    6 s
-disp_rx2      btn_disp   RX2    pdr          --     pass    9 s
-ctab          btn_ctab   both   k-induction  2      pass    74 s
-core          btn_core   both   k-induction  6      pass    71 s
+rob_trx       btn_rob    TRX    k-induction  12     pass    107 s
+rob_rx2       btn_rob    RX2    k-induction  12     pass    106 s
+disp_trx      btn_disp   TRX    pdr          --     pass    2 s
+disp_rx2      btn_disp   RX2    pdr          --     pass    3 s
+ctab          btn_ctab   both   k-induction  2      pass    14 s
+core          btn_core   both   k-induction  6      pass    25 s
 ============  =========  =====  ===========  =====  ======  ========
 
-Each proof was also checked for reachability by turning one assertion
-around in a bounded run: a table write in ``ctab`` (6 cycles), the second
-egress frame of stream 1 in ``rob``, a ROB allocation in ``disp`` and a slot
-done after two iterations in ``core`` are all reached.
+Every cover statement was reached in one run of ``make formal-cover``
+(141 s in all, same machine). The table gives the cycle of the first trace
+that reaches each one.
+
+==========  =============================================  =====
+Run         Cover                                          Cycle
+==========  =============================================  =====
+cover_rob   A chosen frame goes back to its list (RX2)     16
+cover_rob   Last egress beat of a stream 1 frame           11
+cover_rob   Third frame of stream 0 leaves                 19
+cover_disp  ROB allocation for stream 1 (RX2)              4
+cover_disp  Third ROB allocation for stream 0              10
+cover_disp  Last load beat of a frame                      9
+cover_ctab  Encoder release of a bank's last reference     6
+cover_ctab  Shift write to bank 0                          9
+cover_core  Slot 0 in its third iteration                  37
+cover_core  Unload start of a frame with max_iter 3        21
+==========  =============================================  =====
 
 Helper invariants are assertions in the same wrappers, so they are proven
 together with the properties. The ROB proof ties every entry to a record of
 its stream, number, bank and state, and states the free list, the stream
-lists and the words on their way to the egress in terms of that record. The
-core proof counts the layers issued per slot since load end and ties them to
-the slot's iteration and layer counters.
+lists and the words on their way to the egress in terms of that record. A
+chosen frame with no beat read keeps the link to the next frame of its
+stream, and the stream's tail stays valid, so a put-back leaves a sound list.
+The core proof counts the layers issued per slot since load end and ties them
+to the slot's iteration and layer counters.
 
 Parts left out
 --------------
 
-- The ROB proof runs with 2 entries instead of 72, two cores and unload
+- The ROB proof runs with 3 entries instead of 72, two cores and unload
   beats exactly three cycles after the start, as the core built here sends
-  them. With 3 entries (``-GDEPTH=3``) both builds also passed, in 40 s for
-  TRX and 131 s for RX2, but on a loaded machine RX2 took over ten minutes,
-  so the target keeps 2 entries. Result data and the status fields other than the tag are free.
+  them. Three entries are the fewest with which the put-back can happen,
+  because it needs a frame in the egress buffer, a fresh frame of the same
+  stream and a done frame of the other stream. Result data and the status
+  fields other than the tag are free.
+- The dispatcher proof assumes that a ready ROB stays ready until the next
+  allocation, which holds because only the dispatcher takes entries. The
+  ROB tag and held counts are otherwise free, and the stream wait output is
+  not checked.
 - The ingress and the LLR buffer are not proven. That a frame enters its
   stream's arrival FIFO in header acceptance order, and that the FIFO head
   holds until popped, is assumed by ``disp`` and checked only by the
