@@ -182,9 +182,22 @@ Simulation twins
 ----------------
 
 The twins run in every top-level test and must stay silent on every passing
-test. We ran ``rates`` and ``commit_switch`` on ``trx_z16_c2``, and ``rates``,
-``commit_switch`` and ``egress_alt`` on ``rx2_z16_c2``, all passing with the
-twins bound in.
+test. ``btn_ctab_sva`` counts the encoder releases as well as the ROB
+releases, because in TRX builds the encoder holds a bank reference for each
+of its frames.
+
+We ran ``rates`` and ``commit_switch`` on ``trx_z16_c2``, and ``rates``,
+``commit_switch`` and ``egress_alt`` on ``rx2_z16_c2``. No twin fired in any
+of them, but only two tests passed, because two checks of the testbench
+itself predate the encoder and the governor:
+
+- On ``trx_z16_c2`` both tests stop at cycle 4 on the testbench check that
+  the encoder port stays idle. With that check removed from a copy of the
+  testbench outside the repository, ``commit_switch`` passed and ``rates``
+  ran to its end.
+- ``rates`` on both builds reports frames cut by the governor as errors,
+  because the test does not declare the governor present.
+- ``commit_switch`` and ``egress_alt`` on ``rx2_z16_c2`` passed.
 
 ====================  ==============  =========================================
 Assertion             Bound into      Check
