@@ -191,8 +191,8 @@ We ran ``rates`` and ``commit_switch`` on ``trx_z16_c2``, and ``rates``,
 of them, but only two tests passed, because two checks of the testbench
 itself predate the encoder and the governor:
 
-- On ``trx_z16_c2`` both tests stop at cycle 4 on the testbench check that
-  the encoder port stays idle. With that check removed from a copy of the
+- On ``trx_z16_c2`` both tests fail from cycle 4 on the testbench check
+  that the encoder port stays idle, and stop after 20 errors. With that check removed from a copy of the
   testbench outside the repository, ``commit_switch`` passed and ``rates``
   ran to its end.
 - ``rates`` on both builds reports frames cut by the governor as errors,
