@@ -105,8 +105,8 @@ Results
 Every proof is unbounded. The dispatcher proofs use abc pdr, and the others
 use k-induction with yices, where the depth is the induction length.
 Runtimes are from one run of ``make formal`` (270 s in all) on the shared
-8-core machine with a load average near 20. With less load the ROB runs took
-10 s (TRX) and 76 s (RX2).
+8-core machine with a load average near 20. A second run with less load
+took 102 s in all, of which 11 s for ``rob_trx`` and 34 s for ``rob_rx2``.
 
 ============  =========  =====  ===========  =====  ======  ========
 Run           Unit       Build  Engine       Depth  Result  Runtime
