@@ -56,7 +56,9 @@ lost or duplicated.
   entry once, in any order, with three unload beats from the third cycle
   after the start. The delivery choice is followed through its put-back: a
   chosen frame whose first beat has not been read can return to the head of
-  its list while a frame of the other stream takes its place.
+  its list while a frame of the other stream takes its place. The
+  occupancy output and the per-stream occupancy outputs must equal the
+  number of entries in use, in all and per stream.
 
 Bank of a frame
 ~~~~~~~~~~~~~~~

@@ -30,6 +30,7 @@ module btn_rob_formal
   localparam int BEAT_W = COLS_PER_BEAT * Z;
   localparam int SEQ_W = ENTRY_W;  // sequence numbers ride in the MCS entry field
   localparam int FIRST_BEAT_DELAY = 3;
+  localparam int OCC_W = $clog2(DEPTH + 1);
 
   // RESET IN THE FIRST CYCLE ONLY
   logic started_r = 1'b0;
@@ -43,21 +44,23 @@ module btn_rob_formal
   end
 
   // DEVICE UNDER PROOF
-  logic                                alloc_ready;
-  logic           [    TAG_W-1:0]      alloc_tag;
-  logic                                alloc;
-  rob_alloc_t                          alloc_info;
-  logic           [NUM_CORES-1:0]      unload_start;
-  logic           [NUM_CORES-1:0]      unload_valid;
-  logic           [NUM_CORES-1:0][1:0] unload_beat;
-  core_status_t   [NUM_CORES-1:0]      unload_status;
-  logic                                ref_dec;
-  logic                                ref_bank;
-  logic                                out_tvalid;
-  logic           [   BEAT_W-1:0]      out_tdata;
-  logic           [ BEAT_W/8-1:0]      out_tkeep;
-  logic                                out_tlast;
-  egress_status_t                      out_tuser;
+  logic                                        alloc_ready;
+  logic           [      TAG_W-1:0]            alloc_tag;
+  logic                                        alloc;
+  rob_alloc_t                                  alloc_info;
+  logic           [  NUM_CORES-1:0]            unload_start;
+  logic           [  NUM_CORES-1:0]            unload_valid;
+  logic           [  NUM_CORES-1:0][      1:0] unload_beat;
+  core_status_t   [  NUM_CORES-1:0]            unload_status;
+  logic                                        ref_dec;
+  logic                                        ref_bank;
+  logic                                        out_tvalid;
+  logic           [     BEAT_W-1:0]            out_tdata;
+  logic           [   BEAT_W/8-1:0]            out_tkeep;
+  logic                                        out_tlast;
+  egress_status_t                              out_tuser;
+  logic           [      OCC_W-1:0]            occupancy;
+  logic           [NUM_STREAMS-1:0][OCC_W-1:0] stream_occupancy;
 
   btn_rob #(
       .Z(Z),
@@ -85,9 +88,9 @@ module btn_rob_formal
       .o_out_tkeep(out_tkeep),
       .o_out_tlast(out_tlast),
       .o_out_tuser(out_tuser),
-      .o_occupancy(),
+      .o_occupancy(occupancy),
       .o_occupancy_peak(),
-      .o_stream_occupancy()
+      .o_stream_occupancy(stream_occupancy)
   );
 
   // DISPATCHER
@@ -384,6 +387,12 @@ module btn_rob_formal
           end
         end
       end
+      // occupancy outputs count the entries in use
+      assert (32'(occupancy) == 32'(use_count));
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        assert (32'(stream_occupancy[s]) == 32'(stream_count[s]));
+      end
+
       for (int s = 0; s < NUM_STREAMS; s++) begin
         assert (seq_in_r[s] - seq_out_r[s] == SEQ_W'(stream_count[s]));
         assert (seq_chosen_r[s] - seq_out_r[s] <= seq_in_r[s] - seq_out_r[s]);
