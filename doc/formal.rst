@@ -106,19 +106,20 @@ Results
 
 Every proof is unbounded. The dispatcher proofs use abc pdr, and the others
 use k-induction with yices, where the depth is the induction length.
-Runtimes are from one run of ``make formal`` (270 s in all) on the shared
-8-core machine with a load average near 20. A second run with less load
-took 102 s in all, of which 11 s for ``rob_trx`` and 34 s for ``rob_rx2``.
+Runtimes are from one run of ``make formal`` (113 s in all) on the shared
+8-core machine with a load average near 18. An earlier run of the same
+proofs under heavier load, before the occupancy checks were added to
+``rob``, took 270 s in all and up to 107 s for one ROB run.
 
 ============  =========  =====  ===========  =====  ======  ========
 Run           Unit       Build  Engine       Depth  Result  Runtime
 ============  =========  =====  ===========  =====  ======  ========
-rob_trx       btn_rob    TRX    k-induction  12     pass    107 s
-rob_rx2       btn_rob    RX2    k-induction  12     pass    106 s
+rob_trx       btn_rob    TRX    k-induction  12     pass    10 s
+rob_rx2       btn_rob    RX2    k-induction  12     pass    49 s
 disp_trx      btn_disp   TRX    pdr          --     pass    2 s
 disp_rx2      btn_disp   RX2    pdr          --     pass    3 s
-ctab          btn_ctab   both   k-induction  2      pass    14 s
-core          btn_core   both   k-induction  6      pass    25 s
+ctab          btn_ctab   both   k-induction  2      pass    12 s
+core          btn_core   both   k-induction  6      pass    30 s
 ============  =========  =====  ===========  =====  ======  ========
 
 Every cover statement was reached in one run of ``make formal-cover``
