@@ -117,7 +117,7 @@ Run           Unit       Build  Engine       Depth  Result  Runtime
 rob_trx       btn_rob    TRX    k-induction  12     pass    10 s
 rob_rx2       btn_rob    RX2    k-induction  12     pass    49 s
 disp_trx      btn_disp   TRX    pdr          --     pass    2 s
-disp_rx2      btn_disp   RX2    pdr          --     pass    3 s
+disp_rx2      btn_disp   RX2    pdr          --     pass    2 s
 ctab          btn_ctab   both   k-induction  2      pass    12 s
 core          btn_core   both   k-induction  6      pass    30 s
 ============  =========  =====  ===========  =====  ======  ========
