@@ -123,7 +123,7 @@ core          btn_core   both   k-induction  6      pass    30 s
 ============  =========  =====  ===========  =====  ======  ========
 
 Every cover statement was reached in one run of ``make formal-cover``
-(141 s in all, same machine). The table gives the cycle of the first trace
+(58 s in all, same machine). The table gives the cycle of the first trace
 that reaches each one.
 
 ==========  =============================================  =====
