@@ -45,7 +45,7 @@ ELAB_RUNS := trx.64.8 rx2.64.8 trx.4.2 rx2.4.2 core.16.1
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab formal mutants
 
 lint: $(addprefix lint-verilator-,$(LINT_RUNS)) $(addprefix lint-slang-,$(LINT_RUNS))
 	@echo "lint: $(words $(LINT_RUNS)) builds clean in Verilator and slang"
