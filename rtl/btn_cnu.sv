@@ -44,12 +44,14 @@ module btn_cnu
   // STAGE 1
   // Masked lanes enter as 31 with a positive sign. Their index can win a tie at
   // 31 only when every live lane is 31 too, and then both output magnitudes are equal.
+  // Each check has its own block, because one process over all checks makes
+  // the synthesis front end run for many minutes at Z = 64.
   two_min_t [Z-1:0][GROUPS-1:0] group_min;
   logic     [Z-1:0][ LANES-1:0] live_sign;
   logic     [Z-1:0]             parity;
 
-  always_comb begin
-    for (int check = 0; check < Z; check++) begin
+  for (genvar check = 0; check < Z; check++) begin : g_stage1
+    always_comb begin
       two_min_t [  LANES-1:0] leaf;
       two_min_t [LANES/2-1:0] level1;
       two_min_t [LANES/4-1:0] level2;
@@ -99,8 +101,8 @@ module btn_cnu
   end
 
   // STAGE 2
-  always_comb begin
-    for (int check = 0; check < Z; check++) begin
+  for (genvar check = 0; check < Z; check++) begin : g_stage2
+    always_comb begin
       two_min_t [GROUPS/2-1:0] level4;
       two_min_t                total;
 

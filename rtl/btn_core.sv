@@ -6,28 +6,28 @@ module btn_core
     parameter int SLOTS = 4,
     localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
     // LOAD BUS
-    input  logic                                 i_load_valid,
-    input  logic [SLOT_W-1:0]                    i_load_slot,
-    input  logic [1:0]                           i_load_beat,
-    input  logic [COLS_PER_BEAT*Z*LLR_W-1:0]     i_load_llr,
-    input  row_t [ROWS_PER_BEAT-1:0]             i_load_rows,
-    input  core_frame_t                          i_load_frame,
-    output logic [SLOTS-1:0]                     o_slot_free,
+    input  logic                                    i_load_valid,
+    input  logic        [               SLOT_W-1:0] i_load_slot,
+    input  logic        [                      1:0] i_load_beat,
+    input  logic        [COLS_PER_BEAT*Z*LLR_W-1:0] i_load_llr,
+    input  row_t        [        ROWS_PER_BEAT-1:0] i_load_rows,
+    input  core_frame_t                             i_load_frame,
+    output logic        [                SLOTS-1:0] o_slot_free,
 
     // ITERATION LIMIT PER STREAM
-    input  logic [NUM_STREAMS-1:0][ITER_W-1:0]   i_limit,
+    input logic [NUM_STREAMS-1:0][ITER_W-1:0] i_limit,
 
     // UNLOAD BUS
-    output logic                                 o_done,
-    input  logic                                 i_unload_start,
-    output logic                                 o_unload_valid,
-    output logic [1:0]                           o_unload_beat,
-    output logic [COLS_PER_BEAT*Z-1:0]           o_unload_data,
-    output core_status_t                         o_unload_status
+    output logic                               o_done,
+    input  logic                               i_unload_start,
+    output logic                               o_unload_valid,
+    output logic         [                1:0] o_unload_beat,
+    output logic         [COLS_PER_BEAT*Z-1:0] o_unload_data,
+    output core_status_t                       o_unload_status
 );
 
   import btn_core_pkg::*;
@@ -315,39 +315,40 @@ module btn_core
   logic       [LANES-1:0][Z-1:0][MSG_MAG_W-1:0] p1_mag;
   logic       [    Z-1:0]                       p1_fail;
 
-  always_comb begin
-    p1_live    = p1_valid_r && state_r[p1_slot_r] == SLOT_RUN;
-    p1_old_msg = bank_rdata[p1_slot_r[0]];
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int check = 0; check < Z; check++) begin
-        logic signed [  APP_W:0] app;
-        logic signed [  APP_W:0] old_value;
-        logic        [APP_W-1:0] magnitude;
+  assign p1_live    = p1_valid_r && state_r[p1_slot_r] == SLOT_RUN;
+  assign p1_old_msg = bank_rdata[p1_slot_r[0]];
 
-        app = (APP_W + 1)'(signed'(p1_app[lane][check]));
-        old_value = p1_first_r ? '0 : message_value(p1_old_msg[check], LANE_W'(lane));
-        p1_q[lane][check] = saturate(app - old_value);
+  // One block per lane and check, because a single process over all of them
+  // makes the synthesis front end run for many minutes at Z = 64.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_p1_lane
+    for (genvar check = 0; check < Z; check++) begin : g_p1_check
+      logic signed [  APP_W:0] app;
+      logic signed [  APP_W:0] old_value;
+      logic        [APP_W-1:0] magnitude;
 
-        magnitude = p1_q[lane][check][APP_W-1] ? -p1_q[lane][check] : p1_q[lane][check];
-        p1_mag[lane][check] = (magnitude > APP_W'(MAG_MAX)) ? MSG_MAG_W'(MAG_MAX)
-                                                            : magnitude[MSG_MAG_W-1:0];
-        p1_hard[lane][check] = p1_app[lane][check][APP_W-1];
-        p1_zero[lane][check] = p1_app[lane][check] == '0;
-      end
+      assign app = (APP_W + 1)'(signed'(p1_app[lane][check]));
+      assign old_value = p1_first_r ? '0 : message_value(p1_old_msg[check], LANE_W'(lane));
+      assign p1_q[lane][check] = saturate(app - old_value);
+
+      assign magnitude = p1_q[lane][check][APP_W-1] ? -p1_q[lane][check] : p1_q[lane][check];
+      assign p1_mag[lane][check] = (magnitude > APP_W'(MAG_MAX)) ? MSG_MAG_W'(MAG_MAX)
+                                                                 : magnitude[MSG_MAG_W-1:0];
+      assign p1_hard[lane][check] = p1_app[lane][check][APP_W-1];
+      assign p1_zero[lane][check] = p1_app[lane][check] == '0;
+    end
+  end
+
+  // syndrome check with erasures
+  for (genvar check = 0; check < Z; check++) begin : g_p1_syndrome
+    logic [LANES-1:0] hard;
+    logic [LANES-1:0] zero;
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign hard[lane] = p1_hard[lane][check];
+      assign zero[lane] = p1_zero[lane][check];
     end
 
-    // syndrome check with erasures
-    for (int check = 0; check < Z; check++) begin
-      logic parity;
-      logic erased;
-      parity = 1'b0;
-      erased = 1'b0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        parity ^= p1_lanes_r[lane] && p1_hard[lane][check];
-        erased |= p1_lanes_r[lane] && p1_zero[lane][check];
-      end
-      p1_fail[check] = parity || erased;
-    end
+    assign p1_fail[check] = ^(hard & p1_lanes_r) || |(zero & p1_lanes_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -378,12 +379,10 @@ module btn_core
   logic [Z-1:0][LANES-1:0][MSG_MAG_W-1:0] cnu_mag;
   logic [Z-1:0][LANES-1:0]                cnu_sign;
 
-  always_comb begin
-    for (int check = 0; check < Z; check++) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        cnu_mag[check][lane]  = p2_mag_r[lane][check];
-        cnu_sign[check][lane] = p2_q_r[lane][check][APP_W-1];
-      end
+  for (genvar check = 0; check < Z; check++) begin : g_cnu_in
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign cnu_mag[check][lane]  = p2_mag_r[lane][check];
+      assign cnu_sign[check][lane] = p2_q_r[lane][check][APP_W-1];
     end
   end
 
@@ -448,20 +447,23 @@ module btn_core
   end
 
   // P4: NEW APP AND FLIPS
-  logic p4_flip;
+  logic       p4_flip;
+  lane_bits_t p4_flips;
 
-  always_comb begin
-    p4_flip = 1'b0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int check = 0; check < Z; check++) begin
-        logic signed [APP_W:0] sum;
-        sum = (APP_W + 1)'(signed'(p4_q_r[lane][check])) +
-            message_value(p4_msg_r[check], LANE_W'(lane));
-        p4_app[lane][check] = saturate(sum);
-        p4_flip |= p4_lanes_r[lane] && (p4_app[lane][check][APP_W-1] != p4_hard_r[lane][check]);
-      end
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_p4_lane
+    for (genvar check = 0; check < Z; check++) begin : g_p4_check
+      logic signed [APP_W:0] sum;
+
+      assign sum = (APP_W + 1)'(signed'(p4_q_r[lane][check])) + message_value(
+          p4_msg_r[check], LANE_W'(lane)
+      );
+      assign p4_app[lane][check] = saturate(sum);
+      assign p4_flips[lane][check] = p4_lanes_r[lane]
+          && (p4_app[lane][check][APP_W-1] != p4_hard_r[lane][check]);
     end
   end
+
+  assign p4_flip = |p4_flips;
 
   // ITERATION BOUNDARY
   // The limit is sampled in the P4 cycle of the iteration's last layer.

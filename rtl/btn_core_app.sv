@@ -88,9 +88,10 @@ module btn_core_app
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      for (int col = 0; col < NUM_COLS; col++) begin
+  // One block per slot and column keeps the synthesis front end linear in Z.
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    for (genvar col = 0; col < NUM_COLS; col++) begin : g_col
+      always_ff @(posedge i_clk) begin
         if (loading[slot] && col / COLS_PER_BEAT == int'(i_load_beat)) begin
           app_r[slot][col]    <= load_app[col%COLS_PER_BEAT];
           record_r[slot][col] <= '0;
@@ -99,7 +100,10 @@ module btn_core_app
           record_r[slot][col] <= i_write_shift[col];
         end
       end
-      for (int col = 0; col < INFO_COLS; col++) begin
+    end
+
+    for (genvar col = 0; col < INFO_COLS; col++) begin : g_info_col
+      always_ff @(posedge i_clk) begin
         if (loading[slot] && col / COLS_PER_BEAT == int'(i_load_beat)) begin
           channel_r[slot][col] <= load_hard[col%COLS_PER_BEAT];
         end
@@ -135,6 +139,25 @@ module btn_core_app
   end
 
   // UNLOAD READ
+  // The slot is picked once for all columns. Indexing the slot inside the bit
+  // loop gives one whole-array multiplexer per bit, which stalls synthesis at Z = 64.
+  logic [SLOTS-1:0][NUM_COLS-1:0][Z-1:0] app_hard;
+  logic [NUM_COLS-1:0][Z-1:0] unload_hard_cols;
+  logic [NUM_COLS-1:0][ZW-1:0] unload_records;
+  logic [INFO_COLS-1:0][Z-1:0] unload_channel_cols;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_hard_slot
+    for (genvar col = 0; col < NUM_COLS; col++) begin : g_hard_col
+      for (genvar bit_index = 0; bit_index < Z; bit_index++) begin : g_hard_bit
+        assign app_hard[slot][col][bit_index] = app_r[slot][col][bit_index][APP_W-1];
+      end
+    end
+  end
+
+  assign unload_hard_cols = app_hard[i_unload_slot];
+  assign unload_records = record_r[i_unload_slot];
+  assign unload_channel_cols = channel_r[i_unload_slot];
+
   // Rotate up by the record to return to code-bit order.
   for (genvar col = 0; col < COLS_PER_BEAT; col++) begin : g_unload
     always_comb begin
@@ -146,13 +169,11 @@ module btn_core_app
       o_unload_channel[col] = '0;
       for (int beat = 0; beat < UNLOAD_BEATS; beat++) begin
         if (i_unload_beat == 2'(beat) && beat * COLS_PER_BEAT + col < NUM_COLS) begin
-          for (int bit_index = 0; bit_index < Z; bit_index++) begin
-            hard[bit_index] = app_r[i_unload_slot][beat*COLS_PER_BEAT+col][bit_index][APP_W-1];
-          end
-          amount = record_r[i_unload_slot][beat*COLS_PER_BEAT+col];
+          hard   = unload_hard_cols[beat*COLS_PER_BEAT+col];
+          amount = unload_records[beat*COLS_PER_BEAT+col];
         end
         if (i_unload_beat == 2'(beat) && beat * COLS_PER_BEAT + col < INFO_COLS) begin
-          o_unload_channel[col] = channel_r[i_unload_slot][beat*COLS_PER_BEAT+col];
+          o_unload_channel[col] = unload_channel_cols[beat*COLS_PER_BEAT+col];
         end
       end
 
