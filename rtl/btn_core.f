@@ -1,5 +1,7 @@
 btn_pkg.sv
 btn_core_pkg.sv
+macros/btn_macro_1p_model.sv
+macros/fakeram7_64x256.sv
 btn_ram_1p.sv
 btn_cnu.sv
 btn_core_map.sv

@@ -234,8 +234,7 @@ module btn_core
 
   // CHECK-MESSAGE BANKS
   // Reads at P0 and writes at P3 are three phases apart, so they always use
-  // banks of opposite slot parity. The enables are held low in reset, because
-  // the slot state is not yet defined in the first reset cycle.
+  // banks of opposite slot parity.
   logic     [BANKS-1:0]                  bank_read;
   logic     [BANKS-1:0]                  bank_write;
   logic     [BANKS-1:0]                  bank_en;
@@ -246,8 +245,8 @@ module btn_core
 
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      bank_read[bank] = i_rst_n && p0_go && !first_r[p0_slot] && p0_slot[0] == bank[0];
-      bank_write[bank] = i_rst_n && cnu_valid && p3_slot_r[0] == bank[0];
+      bank_read[bank] = p0_go && !first_r[p0_slot] && p0_slot[0] == bank[0];
+      bank_write[bank] = cnu_valid && p3_slot_r[0] == bank[0];
       bank_en[bank] = bank_read[bank] || bank_write[bank];
       bank_addr[bank] = bank_write[bank] ? bank_address(p3_slot_r, p3_layer_r) :
           bank_address(p0_slot, layer_r[p0_slot]);
@@ -260,6 +259,7 @@ module btn_core
         .DEPTH(BANK_DEPTH)
     ) u_ram (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_en   (bank_en[bank]),
         .i_we   (bank_write[bank]),
         .i_addr (bank_addr[bank]),

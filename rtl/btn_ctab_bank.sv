@@ -93,10 +93,8 @@ module btn_ctab_bank
   logic                  reg_access;
   logic [DEC_ADDR_W-1:0] dec_addr;
 
-  // The enables are gated by reset because the requesting flops may still
-  // hold stale values in the first cycle of a reset.
   assign reg_access = i_reg_rd_en || i_reg_wr_en;
-  assign dec_en     = i_rst_n && (i_row_rd_en || reg_access);
+  assign dec_en     = i_row_rd_en || reg_access;
   assign dec_addr   = reg_access ? reg_dec_addr : row_rd_addr;
 
   btn_ram_1p #(
@@ -104,6 +102,7 @@ module btn_ctab_bank
       .DEPTH(DEC_DEPTH)
   ) u_dec_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (dec_en),
       .i_we   (i_reg_wr_en),
       .i_addr (dec_addr),
@@ -117,7 +116,7 @@ module btn_ctab_bank
   logic                  enc_en;
   logic [ENC_ADDR_W-1:0] enc_addr;
 
-  assign enc_en   = i_rst_n && (i_enc_rd_en || reg_access);
+  assign enc_en   = i_enc_rd_en || reg_access;
   assign enc_addr = reg_access ? reg_enc_addr : enc_rd_addr;
 
   btn_ram_1p #(
@@ -125,6 +124,7 @@ module btn_ctab_bank
       .DEPTH(ENC_DEPTH)
   ) u_enc_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (enc_en),
       .i_we   (i_reg_wr_en),
       .i_addr (enc_addr),

@@ -222,17 +222,16 @@ module btn_lbuf
   assign even_rd_addr = EVEN_ADDR_W'(i_rd_slot) * EVEN_ADDR_W'(EVEN_WORDS) + EVEN_ADDR_W'(i_rd_pair);
   assign odd_rd_addr = ODD_ADDR_W'(i_rd_slot) * ODD_ADDR_W'(ODD_WORDS) + ODD_ADDR_W'(i_rd_pair[0]);
 
-  // The enables are held low in reset, because the write and read requests
-  // are not yet defined in the first reset cycle.
   btn_ram_1r1w #(
       .WIDTH(WORD_W),
       .DEPTH(EVEN_DEPTH)
   ) u_even_bank (
       .i_clk    (i_clk),
-      .i_wr_en  (wr_en && !wr_word[0] && i_rst_n),
+      .i_rst_n  (i_rst_n),
+      .i_wr_en  (wr_en && !wr_word[0]),
       .i_wr_addr(even_wr_addr),
       .i_wr_data(wr_data),
-      .i_rd_en  (i_rd_en && i_rst_n),
+      .i_rd_en  (i_rd_en),
       .i_rd_addr(even_rd_addr),
       .o_rd_data(even_rd_data)
   );
@@ -243,10 +242,11 @@ module btn_lbuf
       .DEPTH(ODD_DEPTH)
   ) u_odd_bank (
       .i_clk    (i_clk),
-      .i_wr_en  (wr_en && wr_word[0] && i_rst_n),
+      .i_rst_n  (i_rst_n),
+      .i_wr_en  (wr_en && wr_word[0]),
       .i_wr_addr(odd_wr_addr),
       .i_wr_data(wr_data),
-      .i_rd_en  (i_rd_en && !i_rd_pair[1] && i_rst_n),
+      .i_rd_en  (i_rd_en && !i_rd_pair[1]),
       .i_rd_addr(odd_rd_addr),
       .o_rd_data(odd_rd_data)
   );

@@ -126,8 +126,6 @@ module btn_rob
   assign complete_tag = complete_status.tag;
 
   // RESULT RAMS, one per beat
-  // The enables are held low in reset, because the cores' unload outputs are
-  // not yet defined in the first reset cycle.
   logic [UNLOAD_BEATS-1:0]             rd_en;
   logic [       BUF_W-1:0]             rd_buf;
   logic [UNLOAD_BEATS-1:0][BEAT_W-1:0] rd_data;
@@ -140,10 +138,11 @@ module btn_rob
         .DEPTH(DEPTH)
     ) u_ram (
         .i_clk    (i_clk),
-        .i_wr_en  (wr_en[b] && i_rst_n),
+        .i_rst_n  (i_rst_n),
+        .i_wr_en  (wr_en[b]),
         .i_wr_addr(wr_buf[b][RAM_ADDR_W-1:0]),
         .i_wr_data(wr_data[b]),
-        .i_rd_en  (rd_en[b] && i_rst_n),
+        .i_rd_en  (rd_en[b]),
         .i_rd_addr(rd_buf[RAM_ADDR_W-1:0]),
         .o_rd_data(rd_data[b])
     );

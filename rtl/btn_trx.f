@@ -1,5 +1,10 @@
 btn_pkg.sv
 btn_core_pkg.sv
+macros/btn_macro_1p_model.sv
+macros/btn_macro_1r1w_model.sv
+macros/fakeram7_64x256.sv
+macros/fakeregfile_64x64.sv
+macros/fakeregfile_128x64.sv
 btn_ram_1r1w.sv
 btn_ram_1p.sv
 btn_csr.sv
