@@ -22,17 +22,16 @@ module btn_cnu
 
   localparam int GROUPS = LANES / 8;  // partial results between the stages
 
+  // Selects are written as conditional operators, because if-else inside the
+  // loops over Z checks makes the synthesis front end run for many minutes.
   function automatic two_min_t merge(input two_min_t low, input two_min_t high);
     two_min_t result;
-    if (high.min1 < low.min1) begin
-      result.min1  = high.min1;
-      result.index = high.index;
-      result.min2  = (low.min1 < high.min2) ? low.min1 : high.min2;
-    end else begin
-      result.min1  = low.min1;
-      result.index = low.index;
-      result.min2  = (high.min1 < low.min2) ? high.min1 : low.min2;
-    end
+    logic     high_wins;
+    high_wins = high.min1 < low.min1;
+    result.min1 = high_wins ? high.min1 : low.min1;
+    result.index = high_wins ? high.index : low.index;
+    result.min2  = high_wins ? ((low.min1 < high.min2) ? low.min1 : high.min2)
+                             : ((high.min1 < low.min2) ? high.min1 : low.min2);
     return result;
   endfunction
 
@@ -44,14 +43,12 @@ module btn_cnu
   // STAGE 1
   // Masked lanes enter as 31 with a positive sign. Their index can win a tie at
   // 31 only when every live lane is 31 too, and then both output magnitudes are equal.
-  // Each check has its own block, because one process over all checks makes
-  // the synthesis front end run for many minutes at Z = 64.
   two_min_t [Z-1:0][GROUPS-1:0] group_min;
   logic     [Z-1:0][ LANES-1:0] live_sign;
   logic     [Z-1:0]             parity;
 
-  for (genvar check = 0; check < Z; check++) begin : g_stage1
-    always_comb begin
+  always_comb begin
+    for (int check = 0; check < Z; check++) begin
       two_min_t [  LANES-1:0] leaf;
       two_min_t [LANES/2-1:0] level1;
       two_min_t [LANES/4-1:0] level2;
@@ -101,8 +98,8 @@ module btn_cnu
   end
 
   // STAGE 2
-  for (genvar check = 0; check < Z; check++) begin : g_stage2
-    always_comb begin
+  always_comb begin
+    for (int check = 0; check < Z; check++) begin
       two_min_t [GROUPS/2-1:0] level4;
       two_min_t                total;
 

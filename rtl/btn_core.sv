@@ -318,37 +318,41 @@ module btn_core
   assign p1_live    = p1_valid_r && state_r[p1_slot_r] == SLOT_RUN;
   assign p1_old_msg = bank_rdata[p1_slot_r[0]];
 
-  // One block per lane and check, because a single process over all of them
+  // One process per lane, because a single process over every lane and check
   // makes the synthesis front end run for many minutes at Z = 64.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_p1_lane
-    for (genvar check = 0; check < Z; check++) begin : g_p1_check
-      logic signed [  APP_W:0] app;
-      logic signed [  APP_W:0] old_value;
-      logic        [APP_W-1:0] magnitude;
+    always_comb begin
+      for (int check = 0; check < Z; check++) begin
+        logic signed [  APP_W:0] app;
+        logic signed [  APP_W:0] old_value;
+        logic        [APP_W-1:0] magnitude;
 
-      assign app = (APP_W + 1)'(signed'(p1_app[lane][check]));
-      assign old_value = p1_first_r ? '0 : message_value(p1_old_msg[check], LANE_W'(lane));
-      assign p1_q[lane][check] = saturate(app - old_value);
+        app = (APP_W + 1)'(signed'(p1_app[lane][check]));
+        old_value = p1_first_r ? '0 : message_value(p1_old_msg[check], LANE_W'(lane));
+        p1_q[lane][check] = saturate(app - old_value);
 
-      assign magnitude = p1_q[lane][check][APP_W-1] ? -p1_q[lane][check] : p1_q[lane][check];
-      assign p1_mag[lane][check] = (magnitude > APP_W'(MAG_MAX)) ? MSG_MAG_W'(MAG_MAX)
-                                                                 : magnitude[MSG_MAG_W-1:0];
-      assign p1_hard[lane][check] = p1_app[lane][check][APP_W-1];
-      assign p1_zero[lane][check] = p1_app[lane][check] == '0;
+        magnitude = p1_q[lane][check][APP_W-1] ? -p1_q[lane][check] : p1_q[lane][check];
+        p1_mag[lane][check] = (magnitude > APP_W'(MAG_MAX)) ? MSG_MAG_W'(MAG_MAX)
+                                                            : magnitude[MSG_MAG_W-1:0];
+        p1_hard[lane][check] = p1_app[lane][check][APP_W-1];
+        p1_zero[lane][check] = p1_app[lane][check] == '0;
+      end
     end
   end
 
   // syndrome check with erasures
-  for (genvar check = 0; check < Z; check++) begin : g_p1_syndrome
-    logic [LANES-1:0] hard;
-    logic [LANES-1:0] zero;
-
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      assign hard[lane] = p1_hard[lane][check];
-      assign zero[lane] = p1_zero[lane][check];
+  always_comb begin
+    for (int check = 0; check < Z; check++) begin
+      logic parity;
+      logic erased;
+      parity = 1'b0;
+      erased = 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        parity ^= p1_lanes_r[lane] && p1_hard[lane][check];
+        erased |= p1_lanes_r[lane] && p1_zero[lane][check];
+      end
+      p1_fail[check] = parity || erased;
     end
-
-    assign p1_fail[check] = ^(hard & p1_lanes_r) || |(zero & p1_lanes_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -379,10 +383,12 @@ module btn_core
   logic [Z-1:0][LANES-1:0][MSG_MAG_W-1:0] cnu_mag;
   logic [Z-1:0][LANES-1:0]                cnu_sign;
 
-  for (genvar check = 0; check < Z; check++) begin : g_cnu_in
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      assign cnu_mag[check][lane]  = p2_mag_r[lane][check];
-      assign cnu_sign[check][lane] = p2_q_r[lane][check][APP_W-1];
+  always_comb begin
+    for (int check = 0; check < Z; check++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        cnu_mag[check][lane]  = p2_mag_r[lane][check];
+        cnu_sign[check][lane] = p2_q_r[lane][check][APP_W-1];
+      end
     end
   end
 
@@ -451,15 +457,15 @@ module btn_core
   lane_bits_t p4_flips;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_p4_lane
-    for (genvar check = 0; check < Z; check++) begin : g_p4_check
-      logic signed [APP_W:0] sum;
-
-      assign sum = (APP_W + 1)'(signed'(p4_q_r[lane][check])) + message_value(
-          p4_msg_r[check], LANE_W'(lane)
-      );
-      assign p4_app[lane][check] = saturate(sum);
-      assign p4_flips[lane][check] = p4_lanes_r[lane]
-          && (p4_app[lane][check][APP_W-1] != p4_hard_r[lane][check]);
+    always_comb begin
+      for (int check = 0; check < Z; check++) begin
+        logic signed [APP_W:0] sum;
+        sum = (APP_W + 1)'(signed'(p4_q_r[lane][check])) +
+            message_value(p4_msg_r[check], LANE_W'(lane));
+        p4_app[lane][check] = saturate(sum);
+        p4_flips[lane][check] = p4_lanes_r[lane]
+            && (p4_app[lane][check][APP_W-1] != p4_hard_r[lane][check]);
+      end
     end
   end
 
