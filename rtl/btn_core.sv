@@ -315,13 +315,10 @@ module btn_core
   logic       [LANES-1:0][Z-1:0][MSG_MAG_W-1:0] p1_mag;
   logic       [    Z-1:0]                       p1_fail;
 
-  assign p1_live    = p1_valid_r && state_r[p1_slot_r] == SLOT_RUN;
-  assign p1_old_msg = bank_rdata[p1_slot_r[0]];
-
-  // One process per lane, because a single process over every lane and check
-  // makes the synthesis front end run for many minutes at Z = 64.
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_p1_lane
-    always_comb begin
+  always_comb begin
+    p1_live    = p1_valid_r && state_r[p1_slot_r] == SLOT_RUN;
+    p1_old_msg = bank_rdata[p1_slot_r[0]];
+    for (int lane = 0; lane < LANES; lane++) begin
       for (int check = 0; check < Z; check++) begin
         logic signed [  APP_W:0] app;
         logic signed [  APP_W:0] old_value;
@@ -338,10 +335,8 @@ module btn_core
         p1_zero[lane][check] = p1_app[lane][check] == '0;
       end
     end
-  end
 
-  // syndrome check with erasures
-  always_comb begin
+    // syndrome check with erasures
     for (int check = 0; check < Z; check++) begin
       logic parity;
       logic erased;
@@ -453,23 +448,20 @@ module btn_core
   end
 
   // P4: NEW APP AND FLIPS
-  logic       p4_flip;
-  lane_bits_t p4_flips;
+  logic p4_flip;
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_p4_lane
-    always_comb begin
+  always_comb begin
+    p4_flip = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
       for (int check = 0; check < Z; check++) begin
         logic signed [APP_W:0] sum;
         sum = (APP_W + 1)'(signed'(p4_q_r[lane][check])) +
             message_value(p4_msg_r[check], LANE_W'(lane));
         p4_app[lane][check] = saturate(sum);
-        p4_flips[lane][check] = p4_lanes_r[lane]
-            && (p4_app[lane][check][APP_W-1] != p4_hard_r[lane][check]);
+        p4_flip |= p4_lanes_r[lane] && (p4_app[lane][check][APP_W-1] != p4_hard_r[lane][check]);
       end
     end
   end
-
-  assign p4_flip = |p4_flips;
 
   // ITERATION BOUNDARY
   // The limit is sampled in the P4 cycle of the iteration's last layer.
