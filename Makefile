@@ -112,25 +112,28 @@ model:
 	PYTHONPATH=dv/model $(PYTHON) -m btn_model.accuracy
 
 # The core and the top are timed apart at Z = 64, because a flat run does not
-# fit the machine.
+# fit the machine. The top reads the port timing model that the core run writes.
 FLOW_HOME ?= /opt/orfs/flow
 export FLOW_HOME
+SYN_DIR = $(abspath $(BUILD_DIR))/syn
+SYN_BUILD ?= trx
 
 synth:
-	sh syn/core/run.sh 64 4 $(abspath $(BUILD_DIR))/syn/core_z64
-	sh syn/top/run.sh trx 64 8 $(abspath $(BUILD_DIR))/syn/top_trx_z64
+	sh syn/core/run.sh 64 4 $(SYN_DIR)/btn_core_z64
+	sh syn/top/run.sh $(SYN_BUILD) 64 8 $(SYN_DIR)/btn_$(SYN_BUILD)_z64 $(SYN_DIR)/btn_core_z64/btn_core.lib
+	@cat $(SYN_DIR)/btn_core_z64/summary.txt $(SYN_DIR)/btn_$(SYN_BUILD)_z64/summary.txt
 
 # One core module at a time (SYN_TOP = btn_core, btn_cnu, btn_core_map, ...)
 SYN_Z ?= 16
 SYN_TOP ?= btn_core
 synth-core:
-	sh syn/core/run.sh $(SYN_Z) 4 $(abspath $(BUILD_DIR))/syn/$(SYN_TOP)_z$(SYN_Z) $(SYN_TOP)
+	sh syn/core/run.sh $(SYN_Z) 4 $(SYN_DIR)/$(SYN_TOP)_z$(SYN_Z) $(SYN_TOP)
 
-# The frame-path units at the product size, RAMs as timed black boxes
+# The frame-path units at the product size, RAMs on their macros
 SYN_UNITS := btn_disp btn_rob btn_ctab btn_csr
 synth-units:
 	for unit in $(SYN_UNITS); do \
-	  sh syn/units/run.sh $$unit 64 1 $(abspath $(BUILD_DIR))/syn/$$unit || exit 1; \
+	  sh syn/units/run.sh $$unit 64 1 $(SYN_DIR)/$$unit || exit 1; \
 	done
 
 clean:

@@ -7,25 +7,23 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(CORE_TOP)
 export DESIGN_NICKNAME = $(CORE_TOP)_z$(CORE_Z)_s$(CORE_SLOTS)
 
-export VERILOG_FILES = $(CORE_RTL)/btn_pkg.sv \
-                       $(CORE_RTL)/btn_core_pkg.sv \
-                       $(CORE_RTL)/btn_ram_1p.sv \
-                       $(CORE_RTL)/btn_cnu.sv \
-                       $(CORE_RTL)/btn_core_map.sv \
-                       $(CORE_RTL)/btn_core_app.sv \
-                       $(CORE_RTL)/btn_core_unload.sv \
-                       $(CORE_RTL)/btn_core.sv
+export VERILOG_FILES = $(addprefix $(CORE_RTL)/,$(shell cat $(CORE_RTL)/btn_core.f))
 export SDC_FILE = $(abspath $(dir $(DESIGN_CONFIG)))/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS = -G Z=$(CORE_Z) $(if $(filter btn_core,$(CORE_TOP)),-G SLOTS=$(CORE_SLOTS))
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE =
 
-# The RAM wrapper has no macro mapping yet, so the check-message banks are
-# synthesized as flops. Their clock-to-output then stands in for the macro's.
-export SYNTH_MEMORY_MAX_BITS = 262144
+# One flat pass. The hierarchical mode runs the coarse passes twice over the
+# whole core and keeps nothing that the timing report needs.
+export SYNTH_HIERARCHICAL = 0
+
+# Check-message banks
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
 
 export CORNER = WC
 export CORNERS = WC BC

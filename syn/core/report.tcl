@@ -1,6 +1,9 @@
 foreach lib [glob $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*] {
   read_liberty $lib
 }
+foreach lib $::env(MACRO_LIBS) {
+  read_liberty $lib
+}
 read_verilog $::env(NETLIST)
 link_design $::env(TOP)
 set ::env(DESIGN_NAME) $::env(TOP)
@@ -14,6 +17,17 @@ proc report_stage {name pattern} {
   }
 }
 
+# COUNTS
+set cells [get_cells -hierarchical *]
+set macros [get_cells -quiet -hierarchical -filter "ref_name =~ fake*" *]
+puts "COUNT cells [llength $cells] macros [llength $macros]"
+
+# WORST SLACK PER CLOCK
+foreach path [find_timing_paths -path_delay max -group_path_count 1] {
+  set clock [get_name [get_property $path endpoint_clock]]
+  puts "SLACK $clock [format %.1f [get_property $path slack]]"
+}
+
 report_tns
 report_wns
 report_checks -path_delay max -group_path_count 10 -format end
@@ -25,3 +39,18 @@ report_stage P3 {*p4_msg_r*/D}
 report_stage P4 {*app_r*/D}
 report_stage P4_control {*state_r*/D}
 report_stage unload {*flips_r*/D}
+
+# Paths into and out of the check-message banks
+if {[llength $macros] > 0} {
+  set bank_inputs [get_pins -of_objects $macros -filter "direction == input"]
+  set bank_outputs [get_pins -of_objects $macros -filter "direction == output"]
+  puts "STAGE bank_in"
+  report_checks -path_delay max -to $bank_inputs -fields {fanout} -digits 1
+  puts "STAGE bank_out"
+  report_checks -path_delay max -from $bank_outputs -fields {fanout} -digits 1
+}
+
+# Port timing model for the top run
+if {[info exists ::env(MODEL)]} {
+  write_timing_model -library_name $::env(TOP)_model -cell_name $::env(TOP) $::env(MODEL)
+}

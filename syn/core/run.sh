@@ -9,7 +9,16 @@ top=${4:-btn_core}
 mkdir -p "$work"
 cd "$work"
 export TMPDIR=/tmp
-make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/config.mk" WORK_HOME="$work" \
-  CORE_Z="$z" CORE_SLOTS="$slots" CORE_TOP="$top" NUM_CORES="$(nproc)" synth
+cores=$(nproc)
+[ "$cores" -gt 3 ] && cores=3
 result=$work/results/asap7/${top}_z${z}_s${slots}/base
-TOP=$top NETLIST=$result/1_2_yosys.v SDC=$result/1_synth.sdc sta -no_splash -exit "$here/report.tcl" | tee "$work/timing.rpt"
+
+# Run time and peak memory of the synthesis go to synth.time.
+/usr/bin/time -v -o "$work/synth.time" \
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/config.mk" WORK_HOME="$work" \
+  CORE_Z="$z" CORE_SLOTS="$slots" CORE_TOP="$top" NUM_CORES="$cores" "$result/1_2_yosys.v"
+
+MACRO_LIBS="$FLOW_HOME/platforms/asap7/lib/NLDM/fakeram7_64x256.lib" TOP=$top MODEL=$work/$top.lib \
+  NETLIST=$result/1_2_yosys.v SDC=$here/constraint.sdc \
+  sta -no_splash -exit "$here/report.tcl" > "$work/timing.rpt"
+sh "$here/../summary.sh" "$work" "$top Z=$z"

@@ -16,10 +16,16 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 0
 export ADDER_MAP_FILE =
 
-# The cores are timed on their own. The RAM wrappers have no macro mapping
-# yet, and as flops the buffers alone would not fit the machine, so they are
-# black boxes here too and paths through their pins are not timed.
-export SYNTH_BLACKBOXES = btn_core btn_ram_1r1w btn_ram_1p
+# The cores are timed on their own, and the top reads the timing model that
+# the core run writes.
+export SYNTH_BLACKBOXES = btn_core
+
+# LLR buffer and ROB (fakeregfile), code tables (fakeram7)
+MACROS = fakeram7_64x256 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
 
 export CORNER = WC
 export CORNERS = WC BC

@@ -1,23 +1,29 @@
 #!/bin/sh
-# Usage: run.sh [trx|rx2] [Z] [cores] [build folder]
+# Usage: run.sh [trx|rx2] [Z] [cores] [build folder] [core timing model]
 set -e
 build=${1:-trx}
 z=${2:-64}
 cores=${3:-8}
 here=$(cd "$(dirname "$0")" && pwd)
 work=${4:-$PWD/syn_top_${build}_z${z}}
+core_lib=${5:?timing model of btn_core, written by syn/core/run.sh}
 mkdir -p "$work"
 cd "$work"
 export TMPDIR=/tmp
+jobs=$(nproc)
+[ "$jobs" -gt 3 ] && jobs=3
 result=$work/results/asap7/btn_${build}_z${z}/base
-make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/config.mk" WORK_HOME="$work" \
-  TOP_BUILD="$build" TOP_Z="$z" TOP_CORES="$cores" NUM_CORES="$(nproc)" \
-  "$result/1_2_yosys.v"
+
+/usr/bin/time -v -o "$work/synth.time" \
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/config.mk" WORK_HOME="$work" \
+  TOP_BUILD="$build" TOP_Z="$z" TOP_CORES="$cores" NUM_CORES="$jobs" "$result/1_2_yosys.v"
 
 # The STA netlist reader rejects parameters on black-box instances, so they
-# are dropped before timing. The flow's own database step stops on them too,
-# which is why only the netlist target is built above.
-perl -0pe 's/\n(\s*btn_(?:core|ram_1r1w|ram_1p)) #\(.*?\n\s*\) /\n$1 /gs' \
+# are dropped before the cores are linked to their timing model.
+perl -0pe 's/\n(\s*btn_core) #\(.*?\n\s*\) /\n$1 /gs' \
   "$result/1_2_yosys.v" > "$work/netlist_sta.v"
-DESIGN_NAME=btn_$build NETLIST=$work/netlist_sta.v SDC=$here/constraint.sdc \
-  sta -no_splash -exit "$here/report.tcl" | tee "$work/timing.rpt"
+lib=$FLOW_HOME/platforms/asap7/lib/NLDM
+MACRO_LIBS="$lib/fakeram7_64x256.lib $lib/fakeregfile_64x64.lib $lib/fakeregfile_128x64.lib $core_lib" \
+  DESIGN_NAME=btn_$build NETLIST=$work/netlist_sta.v SDC=$here/constraint.sdc \
+  sta -no_splash -exit "$here/report.tcl" > "$work/timing.rpt"
+sh "$here/../summary.sh" "$work" "btn_$build Z=$z"

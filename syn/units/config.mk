@@ -4,9 +4,11 @@ UNIT_BUILD ?= 1
 UNIT_RTL ?= $(abspath $(dir $(DESIGN_CONFIG))../../rtl)
 
 unit_files.btn_disp = btn_pkg.sv btn_disp.sv
-unit_files.btn_rob = btn_pkg.sv btn_ram_1r1w.sv btn_rob_free.sv btn_rob_out.sv \
+unit_files.btn_rob = btn_pkg.sv macros/btn_macro_1r1w_model.sv macros/fakeregfile_64x64.sv \
+                     macros/fakeregfile_128x64.sv btn_ram_1r1w.sv btn_rob_free.sv btn_rob_out.sv \
                      btn_rob_unload.sv btn_rob.sv
-unit_files.btn_ctab = btn_pkg.sv btn_ram_1p.sv btn_ctab_commit.sv btn_ctab_bank.sv btn_ctab.sv
+unit_files.btn_ctab = btn_pkg.sv macros/btn_macro_1p_model.sv macros/fakeram7_64x256.sv \
+                      btn_ram_1p.sv btn_ctab_commit.sv btn_ctab_bank.sv btn_ctab.sv
 unit_files.btn_csr = btn_pkg.sv btn_csr.sv
 
 # Product sizes are the parameter defaults. RX2 is the default build because
@@ -29,16 +31,18 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 0
 export ADDER_MAP_FILE =
 
-# The RAM wrappers are black boxes, which bbox.py turns into Liberty cells
-# with the read access and setup time of the platform's fakeram7 macros.
-export SYNTH_BLACKBOXES = btn_ram_1r1w btn_ram_1p
+MACROS = fakeram7_64x256 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
 
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Placement is only a cross-check for units without RAMs. The load bus gives
+# Placement is only a cross-check. The load bus gives
 # btn_disp more pins than this die holds, so it needs a DIE_AREA of about
 # 340 um square.
 export CORE_UTILIZATION = 40

@@ -13,10 +13,11 @@ cores=$(nproc)
 [ "$cores" -gt 3 ] && cores=3
 result=$work/results/asap7/${unit}_z${z}/base
 
-# The flow stops at the Yosys netlist, because OpenROAD cannot read the
-# parameterized black boxes that the RAM wrappers leave in it.
-make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/config.mk" WORK_HOME="$work" \
+/usr/bin/time -v -o "$work/synth.time" \
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/config.mk" WORK_HOME="$work" \
   UNIT="$unit" UNIT_Z="$z" UNIT_BUILD="$build" NUM_CORES="$cores" "$result/1_2_yosys.v"
-python3 "$here/bbox.py" "$result/1_2_yosys.v" "$work/netlist.v" "$work/rams.lib"
-DESIGN_NAME=$unit NETLIST=$work/netlist.v RAM_LIB=$work/rams.lib SDC=$here/constraint.sdc \
-  sta -no_splash -exit "$here/report.tcl" | tee "$work/timing.rpt"
+lib=$FLOW_HOME/platforms/asap7/lib/NLDM
+MACRO_LIBS="$lib/fakeram7_64x256.lib $lib/fakeregfile_64x64.lib $lib/fakeregfile_128x64.lib" \
+  DESIGN_NAME=$unit NETLIST=$result/1_2_yosys.v SDC=$here/constraint.sdc \
+  sta -no_splash -exit "$here/report.tcl" > "$work/timing.rpt"
+sh "$here/../summary.sh" "$work" "$unit Z=$z"
