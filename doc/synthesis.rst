@@ -1,0 +1,149 @@
+Synthesis and timing
+====================
+
+The block is too large for one flat synthesis run on a 24 GB machine, so we
+time it in pieces at the slow corner of ASAP7 (RVT, SS) with the 2.5 ns
+clock. One ``btn_core`` at Z = 64 is synthesized on its own and OpenSTA
+writes a Liberty model of its ports. The top at Z = 64 is then synthesized
+with the eight cores as black boxes, and OpenSTA links them to that model.
+All figures come from the Yosys netlist before placement, so wires and
+fanout buffering are not included.
+
+Runs
+----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - What is synthesized
+   * - ``make synth``
+     - ``btn_core`` at Z = 64 with four slots, then ``btn_trx`` at Z = 64
+       with eight cores as port models (``SYN_BUILD=rx2`` for the other
+       build)
+   * - ``make synth-core SYN_Z=16``
+     - ``btn_core`` or one of its modules (``SYN_TOP``) on its own
+   * - ``make synth-units``
+     - ``btn_disp``, ``btn_rob``, ``btn_ctab`` and ``btn_csr`` at Z = 64
+
+Each run writes ``timing.rpt`` and ``summary.txt`` in its build folder. The
+summary holds the worst slack per clock, the cell and macro counts, and the
+run time and peak memory of the synthesis (from ``/usr/bin/time -v``), and
+``make synth`` prints both summaries at the end. Inputs and outputs carry
+20% of the period as external delay (30% for the units).
+
+Timing exceptions
+-----------------
+
+There is one. The core's reset input has no input delay, because its fanout
+is only buffered at placement. Its paths are timed once the design is placed.
+
+RAM macros
+----------
+
+The flow refuses an inferred array over 4,096 bits, so the wrappers tile
+every larger array from the platform's macros. Smaller arrays stay in flops.
+Rows of tiles split the depth and columns split the width. The one-port
+wrapper uses ``fakeram7_64x256`` (no write mask). The 1R1W wrapper picks
+``fakeregfile_64x64`` or ``fakeregfile_128x64``, whichever needs fewer
+tiles, and the smaller macro on a tie. Its write mask is tied high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Words x bits at Z = 64
+     - Macro
+     - Tiles
+   * - Check-message bank (two per core)
+     - 20 x 3,008
+     - ``fakeram7_64x256``
+     - 12
+   * - LLR buffer, even words
+     - 48 x 2,560
+     - ``fakeregfile_64x64``
+     - 40
+   * - LLR buffer, odd words
+     - 32 x 2,560
+     - ``fakeregfile_64x64``
+     - 40
+   * - ROB result (one per beat, three)
+     - 72 x 1,024
+     - ``fakeregfile_128x64``
+     - 16
+   * - Code table, decoder copy (one per bank)
+     - 24 x 960
+     - ``fakeram7_64x256``
+     - 4
+   * - Code table, encoder copy (one per bank)
+     - 40 x 480
+     - ``fakeram7_64x256``
+     - 2
+
+At Z = 64 this gives 24 macros per core and 140 in the rest of the block.
+At Z = 4 the check-message banks (20 x 188) stay in flops.
+
+The wrappers keep their contract with the macros in place. A read returns
+the word one cycle later and holds it until the next read. In the 1R1W
+wrapper a read of the address written in the same cycle returns the old
+word. The row of the last read is registered, so a tiled output holds across
+writes and idle cycles too. Both wrappers hold their enables low while
+``i_rst_n`` is low, because the users' request state is not yet defined in
+the first reset cycle.
+
+The simulation models are in ``rtl/macros``. They are written from the pin
+names of the Liberty views and model a plain registered read. We keep them
+apart from the design files because they stand in for platform cells: the
+flow reads the Liberty view of each macro and treats the model as a black
+box. The Liberty views do not say what ``rd_out`` of a ``fakeram7`` macro
+shows after a write, and our model holds it. No user reads it in that cycle.
+The macro LEF and Liberty files are named in ``ADDITIONAL_LEFS`` and
+``ADDITIONAL_LIBS`` of each ``syn/*/config.mk``.
+
+Synthesis run time
+------------------
+
+The first attempt of the unchanged core at Z = 64 spent over 12 minutes in
+the first constant-folding pass of the Yosys front end and was stopped. Three
+coding patterns scaled badly with Z:
+
+- The unload read indexed the APP registers by slot inside the loop over
+  bits, which gave one multiplexer over the whole APP array for every bit.
+  The slot is now picked once.
+- The CNU merge used if-else inside one process over every check. The
+  front end took 570 s on the CNU alone at Z = 64 on a loaded machine. With
+  the selects written as conditional operators it takes 3.5 s.
+- The APP register update was one process over every slot and column. It is
+  now one process per slot and column.
+
+With these changes the front end reads the core at Z = 64 in about two
+minutes. Splitting the P1 and P4 loops of ``btn_core`` into one process per
+lane was tried too, but it doubled Verilator's memory for the core, so they
+stay single processes.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Worst slack
+     - Cells
+     - Macros
+     - Synthesis time
+     - Peak memory
+     - Make target
+   * - ``btn_core`` at Z = 64
+     - not reached
+     -
+     -
+     - over 45 min
+     -
+     - ``make synth``
+
+The core run at Z = 64 is the first step of ``make synth``. On a machine
+shared with other heavy jobs it had not finished synthesis at the time of
+writing, and an earlier attempt was ended by the out-of-memory killer at
+3 GB after 44 minutes. The top has not been run on the macros yet because it
+needs the core's port model.
