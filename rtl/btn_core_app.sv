@@ -191,9 +191,9 @@ module btn_core_app
   function automatic col_mask_t return_cols(input logic [LANES-1:0][CHOICES-1:0] select);
     col_mask_t cols;
     cols = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int source_lane = 0; source_lane < LANES; source_lane++) begin
       for (int choice = 0; choice < CHOICES; choice++) begin
-        cols[lane+choice] |= select[lane][choice];
+        cols[source_lane+choice] |= select[source_lane][choice];
       end
     end
     return cols;
