@@ -116,8 +116,9 @@ coding patterns scaled badly with Z:
 - The APP register update was one process over every slot and column. It is
   now one process per slot and column.
 
-With these changes the front end reads the core at Z = 64 in about two
-minutes. Splitting the P1 and P4 loops of ``btn_core`` into one process per
+With these changes the flow's read of the core at Z = 64 (its
+canonicalize step) takes 1 min 7 s and 0.7 GB, against 37 minutes for the
+same step before the CNU change. Splitting the P1 and P4 loops of ``btn_core`` into one process per
 lane was tried too, but it doubled Verilator's memory for the core, so they
 stay single processes.
 
@@ -138,12 +139,13 @@ Results
      - not reached
      -
      -
-     - over 45 min
-     -
+     - over 21 min, still in technology mapping
+     - over 4.5 GB
      - ``make synth``
 
 The core run at Z = 64 is the first step of ``make synth``. On a machine
-shared with other heavy jobs it had not finished synthesis at the time of
-writing, and an earlier attempt was ended by the out-of-memory killer at
-3 GB after 44 minutes. The top has not been run on the macros yet because it
-needs the core's port model.
+shared with other heavy jobs it had not finished synthesis when these notes
+were written, and an earlier attempt of the same step was ended by the
+out-of-memory killer at 3 GB after 44 minutes. The top has not been run on
+the macros yet, because it needs the core's port model. The unit runs of
+``make synth-units`` have not been repeated on the macros either.
