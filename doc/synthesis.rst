@@ -139,13 +139,15 @@ Results
      - not reached
      -
      -
-     - over 21 min, still in technology mapping
-     - over 4.5 GB
+     - stopped after 26 min in technology mapping
+     - 10.8 GB when stopped
      - ``make synth``
 
 The core run at Z = 64 is the first step of ``make synth``. On a machine
-shared with other heavy jobs it had not finished synthesis when these notes
-were written, and an earlier attempt of the same step was ended by the
-out-of-memory killer at 3 GB after 44 minutes. The top has not been run on
-the macros yet, because it needs the core's port model. The unit runs of
+shared with other heavy jobs, the Yosys technology mapping (``techmap``) grew
+to 10.8 GB after 26 minutes and was stopped to keep the machine usable. An
+earlier attempt of the same step was ended by the out-of-memory killer at
+3 GB after 44 minutes. The next step is to synthesize the core's modules
+apart and time the linked netlist in OpenSTA. The top has not been run on
+the macros yet, because it needs the core's port model, and the unit runs of
 ``make synth-units`` have not been repeated on the macros either.
