@@ -22,17 +22,16 @@ module btn_cnu
 
   localparam int GROUPS = LANES / 8;  // partial results between the stages
 
+  // Selects are written as conditional operators, because if-else inside the
+  // loops over Z checks makes the synthesis front end run for many minutes.
   function automatic two_min_t merge(input two_min_t low, input two_min_t high);
     two_min_t result;
-    if (high.min1 < low.min1) begin
-      result.min1  = high.min1;
-      result.index = high.index;
-      result.min2  = (low.min1 < high.min2) ? low.min1 : high.min2;
-    end else begin
-      result.min1  = low.min1;
-      result.index = low.index;
-      result.min2  = (high.min1 < low.min2) ? high.min1 : low.min2;
-    end
+    logic     high_wins;
+    high_wins = high.min1 < low.min1;
+    result.min1 = high_wins ? high.min1 : low.min1;
+    result.index = high_wins ? high.index : low.index;
+    result.min2  = high_wins ? ((low.min1 < high.min2) ? low.min1 : high.min2)
+                             : ((high.min1 < low.min2) ? high.min1 : low.min2);
     return result;
   endfunction
 

@@ -6,28 +6,28 @@ module btn_core
     parameter int SLOTS = 4,
     localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
     // LOAD BUS
-    input  logic                                 i_load_valid,
-    input  logic [SLOT_W-1:0]                    i_load_slot,
-    input  logic [1:0]                           i_load_beat,
-    input  logic [COLS_PER_BEAT*Z*LLR_W-1:0]     i_load_llr,
-    input  row_t [ROWS_PER_BEAT-1:0]             i_load_rows,
-    input  core_frame_t                          i_load_frame,
-    output logic [SLOTS-1:0]                     o_slot_free,
+    input  logic                                    i_load_valid,
+    input  logic        [               SLOT_W-1:0] i_load_slot,
+    input  logic        [                      1:0] i_load_beat,
+    input  logic        [COLS_PER_BEAT*Z*LLR_W-1:0] i_load_llr,
+    input  row_t        [        ROWS_PER_BEAT-1:0] i_load_rows,
+    input  core_frame_t                             i_load_frame,
+    output logic        [                SLOTS-1:0] o_slot_free,
 
     // ITERATION LIMIT PER STREAM
-    input  logic [NUM_STREAMS-1:0][ITER_W-1:0]   i_limit,
+    input logic [NUM_STREAMS-1:0][ITER_W-1:0] i_limit,
 
     // UNLOAD BUS
-    output logic                                 o_done,
-    input  logic                                 i_unload_start,
-    output logic                                 o_unload_valid,
-    output logic [1:0]                           o_unload_beat,
-    output logic [COLS_PER_BEAT*Z-1:0]           o_unload_data,
-    output core_status_t                         o_unload_status
+    output logic                               o_done,
+    input  logic                               i_unload_start,
+    output logic                               o_unload_valid,
+    output logic         [                1:0] o_unload_beat,
+    output logic         [COLS_PER_BEAT*Z-1:0] o_unload_data,
+    output core_status_t                       o_unload_status
 );
 
   import btn_core_pkg::*;
@@ -234,8 +234,7 @@ module btn_core
 
   // CHECK-MESSAGE BANKS
   // Reads at P0 and writes at P3 are three phases apart, so they always use
-  // banks of opposite slot parity. The enables are held low in reset, because
-  // the slot state is not yet defined in the first reset cycle.
+  // banks of opposite slot parity.
   logic     [BANKS-1:0]                  bank_read;
   logic     [BANKS-1:0]                  bank_write;
   logic     [BANKS-1:0]                  bank_en;
@@ -246,8 +245,8 @@ module btn_core
 
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      bank_read[bank] = i_rst_n && p0_go && !first_r[p0_slot] && p0_slot[0] == bank[0];
-      bank_write[bank] = i_rst_n && cnu_valid && p3_slot_r[0] == bank[0];
+      bank_read[bank] = p0_go && !first_r[p0_slot] && p0_slot[0] == bank[0];
+      bank_write[bank] = cnu_valid && p3_slot_r[0] == bank[0];
       bank_en[bank] = bank_read[bank] || bank_write[bank];
       bank_addr[bank] = bank_write[bank] ? bank_address(p3_slot_r, p3_layer_r) :
           bank_address(p0_slot, layer_r[p0_slot]);
@@ -260,6 +259,7 @@ module btn_core
         .DEPTH(BANK_DEPTH)
     ) u_ram (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_en   (bank_en[bank]),
         .i_we   (bank_write[bank]),
         .i_addr (bank_addr[bank]),

@@ -138,6 +138,7 @@ module btn_stat_rmw #(
         .DEPTH(DEPTH)
     ) u_ram (
         .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
         .i_wr_en(wr_en),
         .i_wr_addr(c_addr_r),
         .i_wr_data(c_word_r),

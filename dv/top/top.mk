@@ -60,7 +60,7 @@ TOPTB_INIT ?= 2
 
 TOPTB_SVA := $(addprefix $(TOPTB_ROOT)/dv/formal/,btn_top_sva.sv btn_ctab_sva.sv btn_core_sva.sv \
   btn_sva_bind.sv)
-TOPTB_SOURCES := $(wildcard $(TOPTB_ROOT)/rtl/*.sv) $(wildcard $(TOPTB_ROOT)/rtl/*.f) \
+TOPTB_SOURCES := $(wildcard $(TOPTB_ROOT)/rtl/*.sv $(TOPTB_ROOT)/rtl/macros/*.sv) $(wildcard $(TOPTB_ROOT)/rtl/*.f) \
   $(TOPTB_ROOT)/dv/top/btn_tb_pkg.sv $(TOPTB_ROOT)/dv/top/btn_top_tb.sv $(TOPTB_SVA)
 TOPTB_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --top-module btn_top_tb \
