@@ -183,6 +183,7 @@ module btn_enc
       .DEPTH(WORDS)
   ) u_words (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_wr_en  (word_wr_en),
       .i_wr_addr(word_wr_ptr_r),
       .i_wr_data(word_wr_data),

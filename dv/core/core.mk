@@ -10,7 +10,7 @@ VERILATOR ?= verilator
 PYTHON ?= python3
 
 CORE_RTL_F := $(CORE_ROOT)/rtl/btn_core.f
-CORE_DEPS := $(CORE_RTL_F) $(wildcard $(CORE_ROOT)/rtl/*.sv) $(CORE_DV)/btn_core_tb.sv
+CORE_DEPS := $(CORE_RTL_F) $(wildcard $(CORE_ROOT)/rtl/*.sv $(CORE_ROOT)/rtl/macros/*.sv) $(CORE_DV)/btn_core_tb.sv
 CORE_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -j 0 --top-module btn_core_tb
 CORE_RUN_FLAGS := +seed=$(CORE_SEED) +verilator+rand+reset+2 +verilator+seed+$(CORE_SEED)

@@ -8,7 +8,8 @@ ENC_SEED ?= 1
 VERILATOR ?= verilator
 PYTHON ?= python3
 
-ENC_RTL := $(addprefix $(ENC_ROOT)/rtl/,btn_pkg.sv btn_enc_pkg.sv btn_ram_1r1w.sv \
+ENC_RTL := $(addprefix $(ENC_ROOT)/rtl/,btn_pkg.sv btn_enc_pkg.sv macros/btn_macro_1r1w_model.sv macros/fakeregfile_64x64.sv \
+	macros/fakeregfile_128x64.sv btn_ram_1r1w.sv \
 	btn_enc_in.sv btn_enc_acc.sv btn_enc_par.sv btn_enc_out.sv btn_enc.sv)
 ENC_DEPS := $(ENC_RTL) $(ENC_DV)/btn_enc_tb.sv
 ENC_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -22,7 +23,7 @@ ENC_DUPLEX_FRAMES ?= 300
 ENC_DUPLEX_DIR := $(ENC_BUILD)/duplex_z16
 ENC_DUPLEX_VEC := $(ENC_BUILD)/vec/seed$(ENC_SEED)/duplex_z16/duplex.vec
 ENC_DUPLEX_LOG := $(ENC_DUPLEX_DIR)/duplex.log
-ENC_DUPLEX_DEPS := $(ENC_ROOT)/rtl/btn_trx.f $(wildcard $(ENC_ROOT)/rtl/*.sv) \
+ENC_DUPLEX_DEPS := $(ENC_ROOT)/rtl/btn_trx.f $(wildcard $(ENC_ROOT)/rtl/*.sv $(ENC_ROOT)/rtl/macros/*.sv) \
 	$(ENC_DV)/btn_trx_duplex_tb.sv
 
 # VECTORS

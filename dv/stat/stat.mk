@@ -7,7 +7,8 @@ VERILATOR ?= verilator
 PYTHON ?= python3
 
 STAT_OUT = $(abspath $(STAT_BUILD))
-STAT_RTL := rtl/btn_pkg.sv rtl/btn_ram_1r1w.sv rtl/btn_stat_rmw.sv rtl/btn_stat.sv
+STAT_RTL := rtl/btn_pkg.sv rtl/macros/btn_macro_1r1w_model.sv rtl/macros/fakeregfile_64x64.sv \
+  rtl/macros/fakeregfile_128x64.sv rtl/btn_ram_1r1w.sv rtl/btn_stat_rmw.sv rtl/btn_stat.sv
 STAT_SOURCES := $(addprefix $(STAT_ROOT)/,$(STAT_RTL) dv/stat/btn_stat_tb.sv)
 CSR_RTL := rtl/btn_pkg.sv rtl/btn_csr.sv
 CSR_SOURCES := $(addprefix $(STAT_ROOT)/,$(CSR_RTL) dv/stat/btn_csr_tb.sv)
