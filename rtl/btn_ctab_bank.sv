@@ -169,7 +169,7 @@ module btn_ctab_bank
     end
   end
 
-  assign par_en   = i_rst_n && (i_enc_rd_en || reg_access);
+  assign par_en   = i_enc_rd_en || reg_access;
   assign par_addr = reg_access ? PAR_ADDR_W'(i_reg_code) : PAR_ADDR_W'(i_enc_rd_code);
 
   btn_ram_1p #(
@@ -177,6 +177,7 @@ module btn_ctab_bank
       .DEPTH(NUM_CODES)
   ) u_par_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (par_en),
       .i_we   (i_reg_wr_en),
       .i_addr (par_addr),
