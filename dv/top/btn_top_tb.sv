@@ -1456,6 +1456,9 @@ module btn_top_tb;
   int            bp_pending    [NUM_PORTS];
   int            bp_entry      [NUM_PORTS];
   bit            bp_in_frame   [NUM_PORTS];
+  int            enc_bp_pending;
+  int            enc_bp_entry;
+  bit            enc_bp_in_frame;
   int            win_log2      [        2];
   longint        win_sum       [        2];
   int            win_count     [        2];
@@ -1483,6 +1486,9 @@ module btn_top_tb;
       bp_entry[p] = 0;
       bp_in_frame[p] = 1'b0;
     end
+    enc_bp_pending = 0;
+    enc_bp_entry = 0;
+    enc_bp_in_frame = 1'b0;
   endfunction
 
   initial stat_clear();
@@ -1545,6 +1551,25 @@ module btn_top_tb;
             stat_live[s][bp_entry[p]][STAT_BACKPRESSURE] += bp_pending[p];
             bp_pending[p]  = 0;
             bp_in_frame[p] = 1'b0;
+          end
+        end
+      end
+
+      // Encoder input of the transmit stream, counted against stream 1 whatever its TUSER
+      if (NUM_PORTS == 1) begin
+        if (access && pwrite && paddr == REG_ING_ABORT && pwdata[1] && enc_bp_in_frame) begin
+          stat_live[1][enc_bp_entry][STAT_BACKPRESSURE] += enc_bp_pending;
+          enc_bp_pending  = 0;
+          enc_bp_in_frame = 1'b0;
+        end
+        if (enc_valid && !enc_ready) enc_bp_pending++;
+        if (enc_valid && enc_ready) begin
+          if (!enc_bp_in_frame) enc_bp_entry = int'(enc_user[3:0]);
+          enc_bp_in_frame = 1'b1;
+          if (enc_last) begin
+            stat_live[1][enc_bp_entry][STAT_BACKPRESSURE] += enc_bp_pending;
+            enc_bp_pending  = 0;
+            enc_bp_in_frame = 1'b0;
           end
         end
       end
