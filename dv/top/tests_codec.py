@@ -50,6 +50,20 @@ def encoder_traffic(tb, frames, entries=range(16), errors=(), gaps=False):
         tb.enc_frame(entry, error=error, gap=gap)
 
 
+def drain(tb, timeout=30000):
+    """Wait for the frames queued so far.
+
+    END and EEND also wait for frames queued further down the script, so they
+    only serve at the end of a test.
+    """
+    for p in range(tb.ports):
+        tb.wait_sent(p, timeout)
+    for s in range(2):
+        tb.wait_out(s, timeout)
+    tb.enc_wait_sent(timeout)
+    tb.cw_wait(timeout)
+
+
 def disable_governor(tb):
     for s in range(2):
         tb.write(GOV_THR[s], 0)
@@ -362,6 +376,8 @@ def t_enc_reset(tb):
     tb.enc_release(first)
     tb.reset(3)
     tb.cmd("CWHOLD 0")
+    # The script resumes at the edge that ends reset, before the first cycle is sampled
+    tb.idle(2)
     tb.cmd("EFIRST")
     # The first beat after reset meets an empty map, so its frame is dropped
     tb.enc_frame(0, token=first)
@@ -394,7 +410,7 @@ def t_enc_tput(tb, frames=120):
     for _ in range(frames):
         tb.enc_frame(0, gap=2)
     tb.enc_release()
-    tb.enc_end(20000 + 10 * frames)
+    drain(tb, 20000 + 10 * frames)
     tb.cmd("ETPUT 0 1000000")
 
     tb.note("source back to back")
@@ -534,7 +550,7 @@ def t_stat_window(tb):
             tb.idle(int(tb.rng.integers(50, 200)))
             for s in window_streams:
                 tb.cmd(f"PRINT win_mean{s}_under_traffic {WIN_MEAN[s]:x}")
-        tb.end()
+        drain(tb)
         completed = False
         for s in window_streams:
             counts = tb.iteration_counts(s)
@@ -566,6 +582,7 @@ def t_stat_window(tb):
     model_statistics(tb)
     tb.cmd("STATALL")
     tb.cmd("WINSUM")
+    tb.end()
 
 
 def t_stat_stall(tb):
@@ -604,9 +621,7 @@ def t_stat_stall(tb):
     tb.cmd("HOLD 0")
     tb.idle(int(tb.rng.integers(30, 120)))
     snapshot(tb)
-    if tb.build == "trx":
-        tb.enc_end(60000)
-    tb.end(60000)
+    drain(tb, 60000)
     snapshot(tb)
 
     tb.note("one-beat frames with errors after a stall")
