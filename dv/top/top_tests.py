@@ -49,7 +49,14 @@ def rate_entries(tb, stream, bank, count=4, first_code=0):
                      max_iter=int(tb.rng.integers(1, 9)))
 
 
+def governor_off(tb):
+    """Thresholds of 0 keep every stream at its MAX_ITER, as the tests before the governor expect."""
+    for s in range(2):
+        tb.write(GOV_THR[s], 0)
+
+
 def standard_setup(tb, family="a", et=True):
+    governor_off(tb)
     tb.open(0)
     load_rates(tb, 0, family)
     tb.close()
@@ -564,6 +571,7 @@ def t_reset(tb):
 
 def t_dispatch_stall(tb, rate="34", frames=600, ebn0=(4.0, 5.0)):
     """Stall dispatch in mid-run by an egress stall and by parking cores, then recover."""
+    governor_off(tb)
     tb.open(0)
     load_rates(tb, 0, "a", (rate,))
     tb.close()
@@ -1072,6 +1080,7 @@ def t_park_toggle(tb, toggles=20, chunk=40):
     A chunk that starts with a frame of random LLRs, which runs to its cap,
     lets a step park every core while that frame is its stream's oldest.
     """
+    governor_off(tb)
     tb.open(0)
     load_rates(tb, 0, "a", ("34", "910", "78"))
     tb.close()
@@ -1200,6 +1209,7 @@ def t_reset_first_setup(tb):
 
 def t_reset_busy(tb, frames=80, after=12):
     """Reset with every core slot and buffer slot busy, the egress stalled and a table write in flight."""
+    governor_off(tb)
     tb.open(0)
     load_rates(tb, 0, "a", ("34",))
     tb.close()
