@@ -37,17 +37,15 @@ TOPTB_TRX64_TESTS ?= $(filter-out $(TOPTB_TRX64_FAIL),$(TOPTB_Z64_TESTS) $(TOPTB
 TOPTB_RX264_TESTS ?= $(filter-out $(TOPTB_RX264_FAIL),$(TOPTB_Z64_TESTS) $(TOPTB_RX2_ONLY) \
   $(TOPTB_CODEC64_TESTS))
 # Known failures and their reasons:
-# reset_first_setup: an access phase in the first cycle after reset takes a wait state when
-#   its setup phase fell in reset
-# egress_alt_stagger: two frames of stream 1 leave in a row while stream 0 has frames ready
-# regs irq init_states regs_all: failed before the new register block was built, and not yet
-#   run against it
-# enc_* and codec_load: failed before the encoder was built, and not yet run against it
-# stat_*: failed before the statistics block was built, and not yet run against it
-# hdr_wait: a bad header was taken with no buffer slot free, and the ingress fix is not yet run
-TOPTB_NEW_FAIL := regs irq init_states $(TOPTB_CODEC_TESTS)
-TOPTB_TRX16_FAIL ?= reset_first_setup $(TOPTB_NEW_FAIL) $(TOPTB_TRX_ONLY)
-TOPTB_RX216_FAIL ?= reset_first_setup egress_alt_stagger $(TOPTB_NEW_FAIL)
+# stat_stall: BACKPRESSURE reads fewer stall cycles than TVALID high with TREADY low on every
+#   port and on the encoder input (stream 0 entry 0 reads 2 where 32 were seen, TRX Z = 16)
+# stat_mixed: a snapshot under traffic misses frames delivered before the STAT_SNAP write
+#   (FRAMES 2 where 3 were delivered, TRX Z = 16)
+# regs, init_states and the Z = 64 encoder and statistics tests: not yet run at Z = 64
+#   against the merged design
+TOPTB_CODEC_FAIL := stat_stall stat_mixed
+TOPTB_TRX16_FAIL ?= $(TOPTB_CODEC_FAIL)
+TOPTB_RX216_FAIL ?= $(TOPTB_CODEC_FAIL)
 TOPTB_TRX64_FAIL ?= regs init_states $(TOPTB_CODEC64_TESTS) $(TOPTB_TRX64_ONLY)
 TOPTB_RX264_FAIL ?= regs init_states $(TOPTB_CODEC64_TESTS)
 
