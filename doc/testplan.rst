@@ -30,6 +30,12 @@ folder, and the bench reads them at time 0.
 - When a status reports fewer iterations than the model with the governor-cut
   flag set, the frame is compared with the model's state after that
   iteration, and the cut is itself an error while no governor is built.
+  Tests written for a fixed iteration cap write 0 to GOV_THR0 and GOV_THR1
+  in their setup, because the governor is on after reset.
+- The statistics monitor counts every cycle with TVALID high and TREADY low
+  on each LLR port and on the encoder input, and adds a frame's cycles at its
+  TLAST or at the abort that closes it. Encoder input stalls count against
+  stream 1 and the entry of the first beat.
 - A watchdog fails the test when the cycle limit is reached, and every wait
   in the script has its own limit.
 - In TRX the encoder source drives the encoder input from its own file of
@@ -344,23 +350,17 @@ Known failures
 =====================  ========================================================
 Test                   Reason
 =====================  ========================================================
-reset_first_setup      The access phase in the first cycle after reset takes
-                       one wait state on CTRL and ID, where the specification
-                       asks for none.
-egress_alt_stagger     At Z = 16 the first two frames after the release come
-                       from stream 1 in the first and third rounds, while
-                       stream 0 has had frames ready for 1,500 cycles. The
-                       same test passes at Z = 64.
-hdr_wait               The held first beat is a good header that follows a
-                       bad one, so the bad header was taken with no buffer
-                       slot free (HDR_DROP 89 after 177 frames at Z = 16).
-                       Not yet run with the ingress fix.
-enc_*, codec_load      Failed with no encoder built (the encoder input never
-                       took a beat). Not yet run with the encoder.
-stat_*                 Failed with no statistics block built (the STAT
-                       registers answered with PSLVERR). Not yet run with it.
-regs, irq,             Failed with the new registers not built (PSLVERR, and
-init_states, regs_all  IRQ_ENABLE kept six bits). Not yet run with them.
+stat_stall             BACKPRESSURE reads fewer cycles than the testbench sees
+                       with TVALID high and TREADY low, on every LLR port and
+                       on the encoder input. At TRX Z = 16 stream 0 entry 0
+                       reads 2 where 32 stall cycles were seen, and stream 1
+                       entry 0 reads 3 where 6 were seen.
+stat_mixed             A snapshot taken under traffic misses frames delivered
+                       before the STAT_SNAP write (FRAMES of stream 0 entry 3
+                       reads 2 where 3 were delivered, TRX Z = 16).
+regs, init_states and  Not yet run at Z = 64 against the merged design.
+the Z = 64 encoder and
+statistics tests
 =====================  ========================================================
 
 Governor, dispatch policy and parking
