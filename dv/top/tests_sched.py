@@ -126,6 +126,11 @@ def t_gov_load_long(tb):
 def t_gov_overload(tb, frames=300):
     """Rate 3/4 below the 3.5-iteration point: frames are cut, each one bit-exact."""
     one_code(tb)
+    # The RX2 streams share 16 slots, so at the reset thresholds only one of
+    # them can reach step 0. Lower thresholds let both enter a step.
+    if tb.build == "rx2":
+        for s in streams(tb):
+            tb.write(GOV_THR[s], gov_thr(4, 6, 8, 10))
     tb.backpressure(100, 0, 0)
     for p in range(tb.ports):
         tb.hold(p)
@@ -134,6 +139,9 @@ def t_gov_overload(tb, frames=300):
     for p in range(tb.ports):
         tb.release(p)
     tb.cmd("GMARK")
+    tb.idle(1500)
+    tb.cmd(f"PRINT lbuf_occ_under_overload {LBUF_OCC:x}")
+    tb.cmd(f"PRINT gov_sts_under_overload {GOV_STS:x}")
     tb.end(200000)
     for s in streams(tb):
         tb.cmd(f"GCUT {s} 1 10000")
@@ -280,9 +288,15 @@ def t_wrr_share(tb, light=250, heavy=600):
         tb.wait_sent(p)
     tb.cmd("LAT 1 1000")
 
+    # Core-slot and ROB reserves hand units to the light stream whatever its
+    # turn, so they are cleared to leave the weights in charge. The buffer
+    # reserves go to 8, so the heavy stream keeps frames waiting in the buffer.
     tb.note("governor off and both streams at the cap, weights 3 and 1, then 1 and 3")
     tb.write(GOV_THR[0], 0)
     tb.write(GOV_THR[1], 0)
+    tb.write(RSV_LBUF, 8 | 8 << 8)
+    tb.write(RSV_CORE, 0)
+    tb.write(RSV_ROB, 0)
     tb.write(DISP_WEIGHT, 3 | 1 << 8)
     for p in range(2):
         tb.hold(p)
@@ -292,12 +306,14 @@ def t_wrr_share(tb, light=250, heavy=600):
     tb.idle(1000)
     tb.cmd("GMARK")
     tb.idle(3000)
+    tb.cmd(f"PRINT lbuf_occ_weights_3_1 {LBUF_OCC:x}")
     tb.cmd("SHARE 0 700")
     tb.cmd("SHARE 1 200")
     tb.write(DISP_WEIGHT, 1 | 3 << 8)
     tb.idle(1000)
     tb.cmd("GMARK")
     tb.idle(3000)
+    tb.cmd(f"PRINT lbuf_occ_weights_1_3 {LBUF_OCC:x}")
     tb.cmd("SHARE 1 700")
     tb.cmd("SHARE 0 200")
     tb.write(DISP_WEIGHT, 1 | 1 << 8)
