@@ -205,6 +205,7 @@ def t_gov_inflight(tb):
         tb.read(GOV_STS, limit, 0xF)
         tb.idle(400)
         tb.write(GOV_THR[0], 0)
+        tb.idle(4)
         tb.read(GOV_STS, 8, 0xF)
         tb.wait_out(0, 60000)
     tb.cmd(f"FIG frames_checked_at_exact_boundary {checked}")
@@ -509,6 +510,10 @@ def t_commit_full(tb, frames=None):
     commit_streams(tb)
     tb.set_ctrl(False)
     tb.history = False
+    # The full buffer waits for core slots on purpose, so the governor is
+    # switched off to keep every frame in its core up to MAX_ITER
+    for s in streams(tb):
+        tb.write(GOV_THR[s], 0)
     tb.backpressure(100, 0, 0)
     tb.cmd("HOLD 1")
     per_port = -(-frames // tb.ports)
