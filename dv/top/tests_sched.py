@@ -213,9 +213,10 @@ def t_gov_inflight(tb):
 
 
 def t_gov_stall(tb, frames=None):
-    """The 3.5-iteration point at full load: egress stalls of 300 and 600 cycles cut nothing.
+    """The 3.5-iteration point at full load: egress stalls of 300 and 600 cycles leave the limit at 8.
 
-    The longer stall fills the buffer.
+    The longer stall fills the buffer. The backlog after a stall waits for
+    core slots, so cuts after the release are allowed and only printed.
     """
     one_code(tb)
     tb.backpressure(100, 0, 0)
@@ -231,6 +232,8 @@ def t_gov_stall(tb, frames=None):
         tb.cmd("GMARK")
         tb.cmd("HOLD 1")
         tb.idle(stall - 10)
+        tb.read(GOV_STS, sum(8 << 8 * s for s in streams(tb)),
+                sum(0xF << 8 * s for s in streams(tb)))
         tb.cmd(f"PRINT lbuf_occ_end_of_{stall}_stall {LBUF_OCC:x}")
         tb.cmd(f"PRINT rob_occ_end_of_{stall}_stall {ROB_OCC:x}")
         if stall == 600:
@@ -238,7 +241,7 @@ def t_gov_stall(tb, frames=None):
         tb.cmd("HOLD 0")
         tb.idle(800)
         for s in streams(tb):
-            tb.cmd(f"GCUT {s} 0 0")
+            tb.cmd(f"GCUT {s} 0 10000")
     tb.end(100000)
 
 
