@@ -122,17 +122,12 @@ TOPTB_SCHED16_TESTS := gov_load gov_overload gov_stall park_oldest park_all reco
 TOPTB_SCHED_TRX_ONLY := gov_inflight
 TOPTB_SCHED_RX2_ONLY := gov_rx2_mix wrr_share rsv_park mixed_core
 TOPTB_SCHED64_TESTS := gov_load
-# RX2 gov_overload: with both streams overloaded, stream 0 is never cut while its
-# port stalls for 677 cycles and a third of the stream 1 frames are cut.
-# wrr_share: with both streams waiting at the cap, the stream of weight 3 gets
-# 62% of the frames instead of at least 75%.
-# gov_load at Z = 64 has not run, because no Z = 64 simulator of the current
-# design could be built in time.
-# Every TRX test fails the bench check that the encoder ports stay idle, since
-# the merged encoder raises its TREADY after reset.
-TOPTB_SCHED_TRX16_FAIL ?= $(TOPTB_SCHED16_TESTS) $(TOPTB_SCHED_TRX_ONLY)
-TOPTB_SCHED_RX216_FAIL ?= gov_overload wrr_share
-TOPTB_SCHED_TRX64_FAIL ?= $(TOPTB_SCHED64_TESTS)
+# wrr_share: with both streams waiting at the cap and the core and ROB reserves
+# at 0, the stream of weight 3 gets 62% of the frames instead of at least 75%,
+# while LBUF_OCC shows it holding 1 buffer slot and the other stream 14.
+TOPTB_SCHED_TRX16_FAIL ?=
+TOPTB_SCHED_RX216_FAIL ?= wrr_share
+TOPTB_SCHED_TRX64_FAIL ?=
 TOPTB_SCHED_RX264_FAIL ?=
 TOPTB_SCHED_TRX16 = $(filter-out $(TOPTB_SCHED_TRX16_FAIL),$(TOPTB_SCHED16_TESTS) \
   $(TOPTB_SCHED_TRX_ONLY))
