@@ -1,21 +1,24 @@
 # Batanes-LDPC
 
-Batanes-LDPC is a run-time-programmable quasi-cyclic LDPC decoder for a
-D-band backhaul modem, in SystemVerilog. Codewords have 40 block columns of
-lifting Z = 64 (2,560 bits) at rates 3/4 to 9/10. Eight layered offset
-min-sum cores of four interleaved frames each decode up to 32 frames at once,
-and frames leave in order per stream. Firmware loads codes into two code-table
-banks over APB4 and switches between them with commits at frame boundaries.
+Batanes-LDPC is a run-time-programmable quasi-cyclic LDPC codec for a D-band
+backhaul modem, in SystemVerilog. Codewords have 40 block columns of lifting
+Z = 64 (2,560 bits) at rates 3/4 to 9/10. Eight layered offset min-sum cores
+of four interleaved frames each decode up to 32 frames at once, and frames
+leave in order per stream. The TRX build also encodes one transmit stream at
+the same rate. Firmware loads codes into two code-table banks over APB4 and
+switches between them with commits at frame boundaries.
 
 ```
-             +---------+   words    +----------+  heads   +----------+  load bus  +---------------+
- LLR AXIS -->| btn_ing |----------->| btn_lbuf |--------->| btn_disp |===========>| btn_core x 8  |
- (1 or 2)    +---------+            +----------+          +----------+            | (btn_cnu)     |
-                  | ref +1, frame boundary                  |  rows  | entry      +---------------+
-                  v                                         v        v                    | unload bus
- APB4 ---> +---------+  register bus  +----------+ <--------+   +---------+ <------------+
- IRQ  <--- | btn_csr |<-------------->| btn_ctab | <-- ref -1 --| btn_rob |--> egress AXIS
-           +---------+                +----------+              +---------+
+ LLR AXIS --> btn_ing --> btn_lbuf --> btn_disp ==load bus==> btn_core x 8 --unload--> btn_rob --> egress AXIS
+ (1 or 2)        |            |           |                        ^                      |
+                 | ref +1     +--> btn_gov --- iteration limit ----+                      |
+                 v                        | rows                                          |
+ APB4 <--> btn_csr <--register bus--> btn_ctab <----------------- ref -1 ------------------+
+ IRQ  <--      |                          ^ encoder copy
+               v                          |
+           btn_stat <--events-- btn_enc --+--> coded AXIS (TRX)
+                                   ^
+                           information AXIS (TRX)
 ```
 
 Two builds are shipped as their own top modules: `btn_trx` (one 8Z-lane LLR
@@ -41,9 +44,26 @@ internal buses and pipelines in [doc/architecture.rst](doc/architecture.rst).
 - Two code-table banks of eight codes with per-code offset and layer order,
   write checks on block masks held in flops, per-bank reference counts, MCS
   shadow maps and commits that land at each stream's frame boundary.
-- APB4 registers with wait states for code-table accesses, PSLVERR, interrupt
-  causes and counters, core parking. The C register header is
+- An iteration governor per stream that lowers the iteration limit in four
+  programmable steps as the stream's buffer occupancy rises, only while
+  frames wait for a core slot, with hysteresis and a floor of 2.
+- In RX2, weighted round robin between the streams and per-stream reserves
+  of buffer slots, core slots and ROB entries, held back only while their
+  stream has a frame waiting. Core parking with drain.
+- A streaming encoder for the TRX transmit stream: eight block columns a
+  cycle into ten parity accumulators, pipelined staircase back-substitution,
+  shortening and puncturing, 8Z coded bits a cycle, its own copy of the code
+  table, bank references and commits at its frame boundary.
+- Statistics per stream and MCS entry in RAM (frames, parity failures,
+  corrected bits, governor cuts, backpressure cycles and an eight-bin
+  iteration histogram), a snapshot that freezes every counter in one cycle,
+  and a windowed mean iteration count per stream.
+- APB4 registers with wait states for code-table and counter reads,
+  PSLVERR, interrupt causes and error counters. The C register header is
   [sw/btn_regs.h](sw/btn_regs.h).
+- RAM wrappers that tile every array over 4,096 bits from the ASAP7
+  platform's `fakeram7` and `fakeregfile` macros, with simulation models in
+  `rtl/macros`.
 
 ## Running
 
