@@ -366,8 +366,10 @@ resource and 0 otherwise. U_o is the number of units that o holds, and R_o
 the reserve, except that a core-slot reserve counts at most half of the slots
 of unparked cores (rounded down), so parking can never leave both streams
 blocked. A stream waits for a buffer slot while its port offers a first beat,
-and for a core slot or an entry while it has a frame in the buffer. In TRX
-the weights and reserves have no effect.
+and for a core slot or an entry while it has a frame in the buffer. A port in
+the middle of a frame is not waiting, so its stream's buffer reserve does not
+hold slots back for its next frame. In TRX the weights and reserves have no
+effect.
 
 Iteration governor
 ~~~~~~~~~~~~~~~~~~
@@ -666,8 +668,10 @@ Where requests meet
 - A read of WIN_MEAN in the cycle a window completes returns the previous
   window's value, as every read returns the value of the cycle before its
   access cycle.
-- A GOV_THR or GOV_LIM write changes the limit from the next cycle on, with
-  the rules of entering and leaving steps applied to the new values.
+- A GOV_THR or GOV_LIM write is applied from the cycle after its access
+  cycle, with the rules of entering and leaving steps applied to the new
+  values, and the resulting limit shows in GOV_STS and reaches the cores one
+  cycle later.
 - CORE_PARK cleared and set again before the core drains: the core stays
   busy and is reported parked once it holds no frame.
 - A register write takes effect at the end of the cycle in which PREADY is
