@@ -90,7 +90,7 @@ TOP_TESTS = {
     "ctab": "top:trx_z16_c2:regs",
     "ing": "top:trx_z16_c2:len_err",
     "enc": "top:trx_z16_c2:enc_rates+enc_bp",
-    "stat": "top:trx_z16_c2:stat_mixed+stat_window",
+    "stat": "top:trx_z16_c2:stat_window+stat_reset",
 }
 TOP_TEST = "top:trx_z16_c2:rates"
 
