@@ -358,9 +358,9 @@ stat_stall             BACKPRESSURE reads fewer cycles than the testbench sees
 stat_mixed             A snapshot taken under traffic misses frames delivered
                        before the STAT_SNAP write (FRAMES of stream 0 entry 3
                        reads 2 where 3 were delivered, TRX Z = 16).
-regs, init_states and  Not yet run at Z = 64 against the merged design.
-the Z = 64 encoder and
-statistics tests
+stat_window            At RX2 Z = 64 only. WIN_MEAN0 read just after the frame
+                       that completes a window of one frame gives 0x000F0500,
+                       where the model and the monitor have 0x00100800.
 =====================  ========================================================
 
 Governor, dispatch policy and parking

@@ -41,13 +41,13 @@ TOPTB_RX264_TESTS ?= $(filter-out $(TOPTB_RX264_FAIL),$(TOPTB_Z64_TESTS) $(TOPTB
 #   port and on the encoder input (stream 0 entry 0 reads 2 where 32 were seen, TRX Z = 16)
 # stat_mixed: a snapshot under traffic misses frames delivered before the STAT_SNAP write
 #   (FRAMES 2 where 3 were delivered, TRX Z = 16)
-# regs, init_states and the Z = 64 encoder and statistics tests: not yet run at Z = 64
-#   against the merged design
+# stat_window (RX2 Z = 64): WIN_MEAN0 read just after the frame that completes a window of
+#   one frame gives 0x000F0500 where the model has 0x00100800
 TOPTB_CODEC_FAIL := stat_stall stat_mixed
 TOPTB_TRX16_FAIL ?= $(TOPTB_CODEC_FAIL)
 TOPTB_RX216_FAIL ?= $(TOPTB_CODEC_FAIL)
-TOPTB_TRX64_FAIL ?= regs init_states $(TOPTB_CODEC64_TESTS) $(TOPTB_TRX64_ONLY)
-TOPTB_RX264_FAIL ?= regs init_states $(TOPTB_CODEC64_TESTS)
+TOPTB_TRX64_FAIL ?=
+TOPTB_RX264_FAIL ?= stat_window
 
 # Longer variants, run outside CI
 TOPTB_LONG_TESTS ?= throughput_long enc_tput_long
