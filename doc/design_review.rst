@@ -35,7 +35,9 @@ First review
      - High
      - Each bank is its own RAM, with a decoder copy by rows and an encoder
        copy by eight-column groups, written together.
-     - Not yet run (the encoder is not built).
+     - Encoder unit suite duplex run (``make enc-test``) and top-level test
+       ``codec_load``: TRX at rate 3/4 on one bank with both directions at
+       full load, TREADY low for 0 cycles on both inputs.
    * - 3
      - Fixed lane pairing rejects a rate 9/10 code whose information columns
        all have weight 3.
@@ -59,15 +61,17 @@ First review
      - High
      - Limit per stream, applied by the slot's stream, and no lowering while
        dispatch waits only for a ROB entry.
-     - Not yet run (the governor is not built). The core already takes one
-       limit per stream.
+     - Top-level tests ``gov_rx2_mix`` (stream 1 faded, stream 0 at the
+       3.5-iteration point: 2 of 400 stream 0 frames cut) and ``gov_stall``
+       (no cut during an egress stall).
    * - 6
      - Fixed per-stream reserves with parked cores leave no stream able to
        dispatch in RX2.
      - High
      - Reserves held back only while their stream waits, and a core-slot
        reserve of at most half the unparked slots.
-     - Not yet run (reserves are not built).
+     - Top-level test ``rsv_park``: RX2 with both reserves at 16 and four
+       cores parked under load, both streams keep delivering.
    * - 7
      - A source that stops mid-frame keeps its bank referenced and its
        stream's commit pending for good.
@@ -79,9 +83,12 @@ First review
    * - 8
      - Statistics updates can exceed one RAM read-modify-write a cycle.
      - Medium
-     - Backpressure counted in flops, written once per frame, and events
-       merged through a short queue.
-     - Not yet run (statistics are not built).
+     - Backpressure counted in flops, written once per frame, and separate
+       RAMs for frame and backpressure counters so that each takes at most
+       one update a cycle.
+     - Statistics unit suite (``make stat-test``: up to four words written
+       in one cycle, no lost update). Top-level test ``stat_stall`` is kept
+       as a known failure (backpressure counts fall short).
    * - 9
      - Core stage P1 estimated over the 2.5 ns clock.
      - High
@@ -175,7 +182,8 @@ results.
      - A step of the governor is entered only while the stream's oldest
        buffered frame waits for a free core slot, the one resource that
        fewer iterations free up.
-     - Not yet run (top-level egress stall test with the governor).
+     - Top-level test ``gov_stall``: GOV_STS reads 8 at the end of each
+       egress stall and no frame in a core is cut during it.
    * - 16
      - A registered TREADY cannot see the header of the beat it accepts, so
        a bad first beat cannot be taken while the buffer is full, and the
@@ -183,7 +191,8 @@ results.
      - Low
      - A first beat waits while no buffer slot is free for its stream,
        whatever its header. A bad header still takes no slot.
-     - Not yet run (top-level header error tests with a full buffer).
+     - Top-level test ``hdr_wait``: a bad first beat waits with TREADY low
+       behind a full buffer like a good one.
    * - 17
      - Statistics counted at the ROB's internal delivery rather than at the
        egress handshake would count a frame before it leaves, or twice if
@@ -193,5 +202,6 @@ results.
      - Every frame counter is updated once, in the cycle the frame's last
        egress beat is accepted, and all of a frame's counters go to one
        interval.
-     - Not yet run (top-level statistics tests with egress backpressure and
-       a snapshot under traffic).
+     - Top-level tests ``stat_mixed`` and ``stat_stall``, both kept as known
+       failures (a snapshot under traffic misses a frame, and backpressure
+       counts fall short).

@@ -68,23 +68,26 @@ internal buses and pipelines in [doc/architecture.rst](doc/architecture.rst).
 ## Running
 
 ```
-make ci          # lint, test, elab and mutants: the CI command
-make lint        # Verilator -Wall and slang on both builds at Z = 64 and 16
-make test        # model self-tests, core unit tests, top-level tests
+make ci          # lint, test, elab, formal and mutants: the CI command
+make lint        # Verilator -Wall and slang on both builds at Z = 64, 16 and 4
+make test        # model, core, encoder and statistics unit tests, top-level tests
 make elab        # Yosys: no latch, loop, undriven or multiply driven net
+make formal      # SymbiYosys proofs at Z = 4
+make mutants     # the planted faults of dv/mutants/table.csv marked for CI
 make model       # accuracy of the fixed-point model (outside CI)
-make mutants     # the 30 planted faults of dv/mutants/table.csv
+make toptb-long  # long throughput runs (outside CI)
+make toptb-gov   # the governor target at Z = 64 (outside CI)
 make synth       # core and top timing at Z = 64 (outside CI, hours)
-make formal      # SymbiYosys proofs at Z = 4 (outside CI)
 ```
 
-`make formal` stays outside `make ci` until every unit runs at the top
-level. The proofs and what each leaves out are in
-[doc/formal.rst](doc/formal.rst).
+The proofs and what each leaves out are in [doc/formal.rst](doc/formal.rst),
+the synthesis runs and the RAM macro mapping in
+[doc/synthesis.rst](doc/synthesis.rst), and the tests in
+[doc/testplan.rst](doc/testplan.rst).
 
 `.ci/run` installs the Python packages into a virtual environment under
-`build/` and runs `make ci`. Verilator 5.052, slang, Yosys with `read_slang`
-and the OpenROAD flow are expected on the machine.
+`build/` and runs `make ci`. Verilator 5.052, slang, Yosys with `read_slang`,
+SymbiYosys with Yices and the OpenROAD flow are expected on the machine.
 
 ## Measured results
 
@@ -100,68 +103,67 @@ customer's figures and are not adjusted to results.
 | Core completion, load end to done | 4 x M x max_iter + 8 cycles | worst 325 of 328 cycles in the core unit suite | `make core-test` |
 | Backlog after a 600-cycle egress stall, rate 3/4, TRX, Z = 16 | LLR buffer back to its level before the stall | back after 98 cycles, no TREADY stall afterwards | `make toptb-test` (`dispatch_stall`) |
 | ROB occupancy peak, rate 3/4 with frames at cap 8 | within 72 entries | 72 | `make toptb-test` (`rob_peak`) |
-| Core timing, whole core at Z = 16, ASAP7 slow corner, synthesis only | 2.5 ns | no negative slack, worst stage P0 with 835 ps | `make synth-core SYN_Z=16` |
+| Core timing, whole core at Z = 16, ASAP7 slow corner, synthesis only, RAMs as flops, on the core before its processes were split for the synthesis front end (same logic) | 2.5 ns | no negative slack, worst stage P0 with 835 ps | `make synth-core SYN_Z=16` |
 | Core modules at Z = 64 on their own (CNU, lane map) | 2.5 ns | 980 ps (CNU), 648 ps (lane map with a 500 ps input budget) | `make synth-core SYN_Z=64 SYN_TOP=btn_cnu` (or `btn_core_map`) |
+| Governor target: TRX, Z = 64, rate 3/4, early termination on, 3.95 dB (model mean 3.49 iterations), 2,000 back-to-back frames | TREADY high after the first frame, governor cuts in under 1% of frames | TREADY low for 0 cycles, 174 of 2,000 frames cut (8.7%), latency at most 337 cycles. Missed, see known issues | `make toptb-gov` |
+| Encoder throughput, rate 9/10, no shortening, source at three beats every five cycles | one coded beat every cycle, TREADY high for 2,000 frames | 5.00 cycles a frame over 2,000 frames at Z = 16 and 400 at Z = 64, TREADY low for 0 cycles | `make enc-test` |
+| Decoder and encoder at full load together, TRX rate 3/4, one bank, 300 frames each way | no stall on either side | LLR TREADY and encoder TREADY low for 0 cycles, no idle cycle on the coded output | `make enc-test` (duplex) |
+| Statistics update rate, up to four counter words written in one cycle, egress bursts of 92 one-beat frames, snapshots | no lost update | 2,912 counter reads a seed equal to an independent Python model, 3 seeds per build | `make stat-test` |
+| Formal proofs at Z = 4: ROB order and release, dispatcher order and bank use, code-table bank safety and commit landing, core completion bound | proved, every run decided | 6 of 6 proved (k-induction or PDR), about 2 minutes in all | `make formal` |
 | Mutants, 30 planted one-line faults across the units | every fault caught or waived with a reason | 28 caught, 2 survivors waived (one equivalent, one not visible at the ports) | `make mutants` |
-| Frame-path units at Z = 64 (dispatcher, ROB, code table, registers), RAMs as timed black boxes | 2.5 ns | no negative slack, worst 645 ps (an input-to-output path of the dispatcher), measured before the last small fixes to these units | `make synth-units` |
+| Frame-path units at Z = 64 (dispatcher, ROB, code table, registers), RAMs as timed black boxes, on an earlier revision without the governor, dispatch policy and new registers | 2.5 ns | no negative slack, worst 645 ps (an input-to-output path of the dispatcher) | `make synth-units` |
 
 ## Known issues
 
 Features not built yet:
 
-- The encoder (`btn_enc`). In `btn_trx` the encoder input holds TREADY low
-  and the encoder output holds TVALID low. The plan's check of code-table
-  read bandwidth with the encoder running has not been run.
-- The iteration governor (`btn_gov`). Every core sees a limit of 8, so the
-  governor-cut flag is never set, and the rate 3/4 target with governor cuts
-  under 1% of frames is not measured.
-- Statistics (`btn_stat`) with the counter snapshot and the windowed mean
-  iteration count, and their registers.
-- RX2 weighted round robin with per-stream reserves of buffer slots, core
-  slots and ROB entries. Dispatch alternates between the streams, and one
-  stream can take all 16 buffer slots.
-- Coverage and layout (`make coverage`, `make pnr`). The formal proofs
-  cover the ROB, dispatcher, code table and core on their own, not the
-  ingress or the LLR buffer.
+- Coverage (`make coverage`) and layout (`make pnr`). CI therefore runs lint,
+  test, elab, formal and mutants, without coverage.
+- The formal proofs cover the ROB, dispatcher, code table and core on their
+  own, not the ingress, the LLR buffer, the governor, the encoder or the
+  statistics.
 
-Measurements not made or missed:
+Targets missed or not measured:
 
-- The whole core has not been synthesized at Z = 64, only its CNU, lane map
-  and unload block on their own. Nothing has been placed except the
-  dispatcher and register block alone.
-- The top with black-box cores at Z = 64 was timed (940 ps of slack, worst
-  path TUSER to TREADY) on an earlier revision of the frame path. The
-  current `syn/top` script has not run to completion.
-- The reconfiguration target (commits every third frame on both streams
-  while every core is parked and unparked under full load) has not been run
-  as one test. Commits every third frame and parking under load are tested
-  separately.
-- CI takes longer than the ten minutes aimed at, mostly to build the Z = 64
-  simulators.
+- Governor target: 8.7% of frames cut at the 3.5-iteration point against
+  under 1% (`make toptb-gov`). The slot overhead of dispatch, load, unload
+  arbitration and unload puts full-load capacity near 3.4 to 3.5 mean
+  iterations, so threshold tuning alone cannot reach the target.
+- The whole core has not been synthesized at Z = 64. Two attempts ran out of
+  memory or time (the last stopped in technology mapping at 10.8 GB), so
+  `make synth` has produced no core or top timing report, and nothing has
+  been timed on the RAM macros. See [doc/synthesis.rst](doc/synthesis.rst).
+- The top with black-box cores at Z = 64 was timed (940 ps of slack) on an
+  earlier revision only. The encoder, statistics unit and governor have not
+  been synthesized.
+- The encoder mutants run in CI. The statistics mutants do not: one of them
+  survives the top-level statistics tests that pass, and the statistics unit
+  testbench is not yet a mutant test suite.
+- CI takes longer than the ten minutes aimed at for lint, test and elab,
+  mostly to build the Z = 64 simulators.
 
 Failing tests kept in the suite (`make toptb-known-fail`):
 
-- `reset_first_setup`: an APB transfer whose setup phase falls in the last
-  reset cycle takes one wait state in its access phase. The specification
-  does not yet say whether that transfer must complete with none.
-- `egress_alt_stagger` (RX2, Z = 16): after a long egress stall, two frames of
-  the stream that was ready first leave in a row before the streams
-  alternate. The ROB picks the next frame up to two beats before the egress
-  shows it, so the choice can be made before the other stream is ready.
+- `stat_stall` (TRX and RX2, Z = 16): BACKPRESSURE reads fewer stall cycles
+  than the bench counts after an egress stall holds every port (stream 0
+  entry 0 reads 2 where 32 were seen).
+- `stat_mixed` (TRX and RX2, Z = 16): a snapshot under traffic misses a frame
+  delivered before the STAT_SNAP write (FRAMES 2 where 3 were delivered).
+- `stat_window` (RX2, Z = 64): WIN_MEAN read right after the last frame of a
+  window still shows the window before. The specification gives no latency
+  from a delivery to WIN_MEAN.
+- `wrr_share` (RX2, Z = 16): with weights 3 and 1 and both streams loaded,
+  the heavier stream gets 63% of dispatches instead of at least 75%. Its port
+  is between frames only briefly, so the other stream fills the buffer.
 
 Weaknesses found by review:
 
-- TREADY of an LLR port depends combinationally on TUSER through the header
-  lookup. It meets timing before placement but takes budget from the source.
-- The dispatcher's ROB allocation is combinational from the park bits and the
-  ROB's ready, with 51 ps of slack after placing the dispatcher alone with
-  30% I/O budgets.
+- With the reset thresholds only one RX2 stream can reach a governor step
+  when both are overloaded, because the two share 16 buffer slots.
+- A stream's buffer reserve protects only a port that offers a first beat,
+  not one in the middle of a frame.
 - The ROB starts one unload per core start-to-beat latency plus one (four
-  cycles), which leaves 25% headroom over the arrival rate. A register stage
-  on the unload bus would remove it, so the unload bus is not registered.
-- The RAM wrappers have no macro mapping, so synthesis treats the RAMs as
-  black boxes or flops.
-- `btn_rob` lints clean only for depths of 65 to 128 entries.
+  cycles), which leaves 25% headroom over the arrival rate.
 - Assertions that use `$isunknown` never fire in Verilator, which is
   two-state.
 - The core testbench's check that a lowered limit is obeyed at the next
