@@ -82,7 +82,7 @@ elab-%:
 	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p '$(elab_script)'
 
 # MUTANTS
-# Every unit's own tests pass, so all rows of the table run in ci. Included
+# The rows marked ci=yes run in ci (the statistics rows stay out, see README). Included
 # ahead of the suites, because the top-level rules find their own file as the
 # last one read.
 include dv/mutants/mutants.mk
