@@ -191,8 +191,7 @@ module btn_top
   // ITERATION LIMIT
   logic         [  NUM_STREAMS-1:0][     ITER_W-1:0] iter_limit;
 
-  // GOVERNOR AND DISPATCH POLICY
-  logic         [  NUM_STREAMS-1:0][     ITER_W-1:0] gov_limit;
+  // DISPATCH POLICY
   logic         [  NUM_STREAMS-1:0]                  core_wait;
   logic         [  NUM_STREAMS-1:0]                  first_wait;
   logic         [  NUM_STREAMS-1:0][  ROB_OCC_W-1:0] rob_held;
@@ -204,10 +203,8 @@ module btn_top
       .i_cfg(gov_cfg),
       .i_occupancy(lbuf_occupancy),
       .i_core_wait(core_wait),
-      .o_limit(gov_limit)
+      .o_limit(iter_limit)
   );
-
-  assign iter_limit = gov_limit;
 
   // STATISTICS
   logic                                       stat_snapshot;
@@ -226,8 +223,6 @@ module btn_top
   logic [   NUM_STREAMS-1:0]                  stat_in_ready;
   logic [   NUM_STREAMS-1:0]                  stat_in_last;
   logic [   NUM_STREAMS-1:0][    ENTRY_W-1:0] stat_in_entry;
-  logic                                       cw_done;
-  logic [       ENTRY_W-1:0]                  cw_entry;
 
   // REGISTER BLOCK
   btn_csr #(
@@ -308,9 +303,6 @@ module btn_top
     assign stat_in_entry[1] = i_enc_tuser[ENTRY_W-1:0];
   end
 
-  assign cw_done  = enc_frame_sent;
-  assign cw_entry = enc_frame_entry;
-
   btn_stat #(
       .BUILD(BUILD)
   ) u_stat (
@@ -325,8 +317,8 @@ module btn_top
       .i_out_ready(i_out_tready),
       .i_out_last(o_out_tlast),
       .i_out_status(o_out_tuser),
-      .i_cw_done(cw_done),
-      .i_cw_entry(cw_entry),
+      .i_cw_done(enc_frame_sent),
+      .i_cw_entry(enc_frame_entry),
       .i_snapshot(stat_snapshot),
       .i_win_log2n(win_log2n),
       .i_win_restart(win_restart),
