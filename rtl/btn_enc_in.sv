@@ -57,24 +57,50 @@ module btn_enc_in
   localparam logic [1:0] PORT_OVER = 2'd2;  // good frame past its last beat, no TLAST yet
   localparam logic [1:0] PORT_DROP = 2'd3;  // bad header, discarding to TLAST
 
+  // PORT STATE
+  logic [1:0] state_r;
+  logic [1:0] state_now;
+  logic [1:0] state_nxt;
+  logic       tready_r;
+  logic       closing;
+  logic       accept;
+  logic       hdr_accept;
+
+  // An abort closes the frame before the beat of its cycle, so that beat, if
+  // TREADY was high, starts the next frame.
+  assign closing    = i_abort && (state_r != PORT_IDLE);
+  assign state_now  = closing ? PORT_IDLE : state_r;
+  assign o_tready   = tready_r && i_rst_n;
+  assign accept     = i_tvalid && o_tready;
+  assign hdr_accept = accept && (state_now == PORT_IDLE);
+
   // HEADER LOOKUP
   logic       [   ENTRY_W-1:0] hdr_index;
   mcs_entry_t                  hdr_entry;
-  logic                        hdr_code_valid;
   logic       [    ROWS_W-1:0] hdr_rows;
   logic                        hdr_ok;
+  logic                        good_start;
   logic       [ ENC_POS_W-1:0] hdr_info_bits;
   logic       [ ENC_POS_W-1:0] hdr_last_pos;
   logic       [BEAT_NUM_W-1:0] hdr_last_beat;
   logic       [BYTE_CNT_W-1:0] hdr_last_bytes;
   enc_frame_t                  hdr_frame;
 
-  assign hdr_index = i_tuser[ENTRY_W-1:0];
-  assign hdr_entry = i_map[hdr_index];
+  btn_mcs_lookup #(
+      .STREAM(1)
+  ) u_lookup (
+      .i_tuser   (i_tuser),
+      .i_accept  (hdr_accept),
+      .i_map     (i_map),
+      .i_code_cfg(i_code_cfg),
+      .o_entry   (hdr_entry),
+      .o_rows    (hdr_rows),
+      .o_ok      (hdr_ok),
+      .o_start   (good_start),
+      .o_hdr_err (o_hdr_err)
+  );
 
-  assign hdr_code_valid = i_code_cfg[hdr_entry.bank][hdr_entry.code].valid;
-  assign hdr_rows = i_code_cfg[hdr_entry.bank][hdr_entry.code].rows;
-  assign hdr_ok = i_tuser[ENTRY_W] && hdr_entry.valid && hdr_code_valid;
+  assign hdr_index = i_tuser[ENTRY_W-1:0];
   assign hdr_info_bits = (ENC_POS_W'(NUM_COLS - 32'(hdr_rows)) << Z_SHIFT)
                        - ENC_POS_W'(hdr_entry.shorten);
   assign hdr_last_pos = hdr_info_bits - 1'b1;
@@ -91,32 +117,12 @@ module btn_enc_in
     hdr_frame.info_bits = hdr_info_bits;
   end
 
-  // PORT STATE
-  logic [           1:0] state_r;
-  logic [           1:0] state_now;
-  logic [           1:0] state_nxt;
+  // Length checks
   logic [BEAT_NUM_W-1:0] beat_r;
   logic [BEAT_NUM_W-1:0] last_beat_r;
   logic [BYTE_CNT_W-1:0] last_bytes_r;
   logic                  err_r;
-  logic                  tready_r;
-  logic                  closing;
-  logic                  accept;
-  logic                  hdr_accept;
-  logic                  good_start;
   logic                  push;
-
-  // An abort closes the frame before the beat of its cycle, so that beat, if
-  // TREADY was high, starts the next frame.
-  assign closing    = i_abort && (state_r != PORT_IDLE);
-  assign state_now  = closing ? PORT_IDLE : state_r;
-  assign o_tready   = tready_r && i_rst_n;
-  assign accept     = i_tvalid && o_tready;
-  assign hdr_accept = accept && (state_now == PORT_IDLE);
-  assign good_start = hdr_accept && hdr_ok;
-  assign push       = good_start || (accept && (state_now == PORT_GOOD));
-
-  // Length checks
   logic [BEAT_NUM_W-1:0] beat_now;
   logic [BEAT_NUM_W-1:0] last_beat_now;
   logic [BYTE_CNT_W-1:0] last_bytes_now;
@@ -126,6 +132,7 @@ module btn_enc_in
   logic                  beat_end;
   logic [    BEAT_W-1:0] beat_data;
 
+  assign push           = good_start || (accept && (state_now == PORT_GOOD));
   assign beat_now       = good_start ? '0 : beat_r;
   assign last_beat_now  = good_start ? hdr_last_beat : last_beat_r;
   assign last_bytes_now = good_start ? hdr_last_bytes : last_bytes_r;
@@ -234,7 +241,6 @@ module btn_enc_in
   assign o_frame_end  = (accept && i_tlast) || closing;
   assign o_ref_inc    = good_start;
   assign o_ref_bank   = hdr_entry.bank;
-  assign o_hdr_err    = hdr_accept && !hdr_ok;
 
   // A frame's own length error is reported a cycle late, because without the
   // abort warning the beat of an abort cycle can end a new frame with one.

@@ -68,16 +68,39 @@ module btn_ing
   localparam logic [1:0] PORT_OVER = 2'd2;  // good frame past its last beat, no TLAST yet
   localparam logic [1:0] PORT_DROP = 2'd3;  // bad header, discarding to TLAST
 
+  // PORT STATE
+  logic [1:0] state_r;
+  logic [1:0] state_nxt;
+  logic       closing;
+  logic       accept;
+  logic       hdr_accept;
+  logic       tready_r;
+  logic       tready_nxt;
+
+  assign closing      = i_abort && (state_r != PORT_IDLE);
+  assign o_llr_tready = tready_r && i_rst_n;
+  assign accept       = i_llr_tvalid && o_llr_tready;
+  assign hdr_accept   = accept && (state_r == PORT_IDLE);
+
   // HEADER LOOKUP
   mcs_entry_t              hdr_entry;
-  logic                    hdr_code_valid;
   logic       [ROWS_W-1:0] hdr_rows;
   logic                    hdr_ok;
+  logic                    good_start;
 
-  assign hdr_entry = i_map[i_llr_tuser[ENTRY_W-1:0]];
-  assign hdr_code_valid = i_code_cfg[hdr_entry.bank][hdr_entry.code].valid;
-  assign hdr_rows = i_code_cfg[hdr_entry.bank][hdr_entry.code].rows;
-  assign hdr_ok = (i_llr_tuser[ENTRY_W] == 1'(PORT_STREAM)) && hdr_entry.valid && hdr_code_valid;
+  btn_mcs_lookup #(
+      .STREAM(PORT_STREAM)
+  ) u_lookup (
+      .i_tuser   (i_llr_tuser),
+      .i_accept  (hdr_accept),
+      .i_map     (i_map),
+      .i_code_cfg(i_code_cfg),
+      .o_entry   (hdr_entry),
+      .o_rows    (hdr_rows),
+      .o_ok      (hdr_ok),
+      .o_start   (good_start),
+      .o_hdr_err (o_hdr_err)
+  );
 
   // Frame geometry
   logic [      POS_W-1:0] hdr_punct_llrs;
@@ -104,31 +127,15 @@ module btn_ing
     hdr_desc.early_term = i_early_term;
   end
 
-  // PORT STATE
-  logic [            1:0] state_r;
-  logic [            1:0] state_nxt;
+  // Length checks
   logic [     BEAT_W-1:0] beat_r;
   logic [     BEAT_W-1:0] last_beat_r;
   logic [GROUP_CNT_W-1:0] last_groups_r;
-  logic                   tready_r;
-  logic                   tready_nxt;
-  logic                   closing;
-  logic                   accept;
-  logic                   hdr_accept;
-  logic                   good_start;
-
-  assign closing      = i_abort && (state_r != PORT_IDLE);
-  assign o_llr_tready = tready_r && i_rst_n;
-  assign accept       = i_llr_tvalid && o_llr_tready;
-  assign hdr_accept   = accept && (state_r == PORT_IDLE);
-  assign good_start   = hdr_accept && hdr_ok;
-
-  // Length checks
-  logic              at_last_beat;
-  logic [KEEP_W-1:0] keep_expected;
-  logic              beat_valid;
-  logic              beat_end;
-  logic              beat_err;
+  logic                   at_last_beat;
+  logic [     KEEP_W-1:0] keep_expected;
+  logic                   beat_valid;
+  logic                   beat_end;
+  logic                   beat_err;
 
   assign at_last_beat = (state_r == PORT_GOOD) && (beat_r == last_beat_r);
 
@@ -303,7 +310,6 @@ module btn_ing
   assign o_alloc_take = pop && fifo_first_r[fifo_rd_r];
   assign o_ref_inc    = good_start;
   assign o_ref_bank   = hdr_entry.bank;
-  assign o_hdr_err    = hdr_accept && !hdr_ok;
   assign o_len_err    = o_wr_valid && i_wr_ready && o_wr_last && o_wr_desc.len_err;
 
   // WORD BUILDER

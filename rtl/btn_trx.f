@@ -16,6 +16,7 @@ btn_ctab_commit.sv
 btn_ctab.sv
 btn_ing_shift.sv
 btn_ing_align.sv
+btn_mcs_lookup.sv
 btn_ing.sv
 btn_lbuf_fifo.sv
 btn_lbuf.sv

@@ -16,8 +16,11 @@ lint_off -rule PINCONNECTEMPTY -file "*/btn_top.sv" -match "*'o_enc_rd_*"
 lint_off -rule UNUSEDSIGNAL -file "*/btn_top.sv" -match "*'abort'*"
 lint_off -rule UNUSEDSIGNAL -file "*/btn_top.sv" -match "*'enc_rd_*"
 
-// The encoder takes MAX_ITER from the MCS entry to no purpose, and its output
-// stage needs no code number once the table has been read.
+// The header lookup checks the valid bit of the MCS entry, so the ingress and
+// the encoder input do not read it again. The encoder also takes MAX_ITER to
+// no purpose, and its output stage needs no code number once the table has
+// been read.
+lint_off -rule UNUSEDSIGNAL -file "*/btn_ing.sv" -match "*'hdr_entry'[0]*"
 lint_off -rule UNUSEDSIGNAL -file "*/btn_enc_in.sv" -match "*'hdr_entry'*"
 lint_off -rule UNUSEDSIGNAL -file "*/btn_enc_out.sv" -match "*'i_par_frame'*"
 
