@@ -74,6 +74,29 @@ be in progress, so no beat is accepted in the cycle of the abort write. The
 reset value is 1, because every slot is free and the FIFO is empty in the
 first cycle after reset.
 
+The header of a first beat is checked by ``btn_mcs_lookup``, which the encoder
+input uses too. The lookup is combinational and adds no cycle. It selects the
+entry of the active map named by the low TUSER bits, and the header is good
+when:
+
+- the stream bit of TUSER equals the port's stream (``STREAM``)
+- the MCS entry is valid
+- the code named by the entry is valid in its bank
+
+==============  ==============================================================
+Port            Meaning
+==============  ==============================================================
+``i_tuser``     TUSER of the beat ({stream, MCS entry})
+``i_accept``    A first beat is taken in this cycle
+``i_map``       Active MCS map of the stream
+``i_code_cfg``  Code settings of both banks
+``o_entry``     Selected MCS entry
+``o_rows``      Row count of the entry's code
+``o_ok``        The header is good
+``o_start``     A first beat with a good header is taken
+``o_hdr_err``   A first beat with a bad header is taken
+==============  ==============================================================
+
 The header acceptance (bank reference, HDR_ERR, ET_EN sample) happens at the
 port. The slot is taken with ``i_alloc_take`` one cycle or more later, when the
 first beat leaves the FIFO, and the first beat waits there while no slot is
@@ -478,9 +501,11 @@ the next cycle. The decoder and the encoder never share a read port.
 Input timing
 ~~~~~~~~~~~~
 
-TREADY is a flop set while the input queue will have a free entry in the next
-cycle. It is cleared in the cycle of an ING_ABORT write of stream 1 when a
-frame is in progress, using the register block's warning in the setup phase.
+The header is checked by the same ``btn_mcs_lookup`` as at an LLR port, with
+``STREAM`` set to 1. TREADY is a flop set while the input queue will have a
+free entry in the next cycle. It is cleared in the cycle of an ING_ABORT write
+of stream 1 when a frame is in progress, using the register block's warning in
+the setup phase.
 A length error found at a beat is reported a cycle later, so an abort and the
 end of a new frame in one cycle count as two length errors.
 
