@@ -538,7 +538,7 @@ Measure                                                 Result
 LLR TREADY low with TVALID high                         0 cycles
 Encoder TREADY low with TVALID high                     0 cycles
 Encoder output idle between first and last coded beat   0 cycles
-Egress and encoder, first to last TLAST                 5.01 and 5.00
+Egress and encoder, first to last TLAST                 4.99 and 5.00
                                                         cycles a frame
 ======================================================  ===================
 

@@ -10,7 +10,7 @@ PYTHON ?= python3
 
 ENC_RTL := $(addprefix $(ENC_ROOT)/rtl/,btn_pkg.sv btn_enc_pkg.sv macros/btn_macro_1r1w_model.sv macros/fakeregfile_64x64.sv \
 	macros/fakeregfile_128x64.sv btn_ram_1r1w.sv \
-	btn_enc_in.sv btn_enc_acc.sv btn_enc_par.sv btn_enc_out.sv btn_enc.sv)
+	btn_mcs_lookup.sv btn_enc_in.sv btn_enc_acc.sv btn_enc_par.sv btn_enc_out.sv btn_enc.sv)
 ENC_DEPS := $(ENC_RTL) $(ENC_DV)/btn_enc_tb.sv
 ENC_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -j 3 --top-module btn_enc_tb
