@@ -364,8 +364,9 @@ Each stream with an egress keeps a 13-bit frame count and a 16-bit sum of
 iterations in flops. The frame that makes the count reach 2^LOG2N loads
 WIN_MEAN with the sum, eight fraction bits appended, shifted right by LOG2N,
 increments WINDOWS and pulses the stream's WIN cause, and the sum and count
-restart. The update is two cycles after the frame's last egress beat, and the
-WIN cause is set one cycle later. A frame delivered in the cycle of a WIN_CFG
+restart. The frame event reaches the window one cycle after the frame's last
+egress beat, and WIN_MEAN, WINDOWS and the WIN cause all change at the end of
+that cycle. A frame delivered in the cycle of a WIN_CFG
 write still counts in the old window and can complete it. Frames from the
 next cycle on count in the new window.
 

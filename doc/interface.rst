@@ -430,7 +430,11 @@ interval and starts the next in the cycle of the write (the cycle with PREADY
 high). Every event counted in that cycle or before belongs to the ending
 interval, and every later event to the next. The STAT registers read the
 counts of the last completed interval, and they read 0 before the first
-snapshot. Reads of STAT registers may add wait states.
+snapshot. A STAT read returns the interval that the last STAT_SNAP write
+ended from the first transfer after that write, so firmware never waits
+between the two. The read has two wait states, and at most four when its first
+access cycle is less than four cycles after the access cycle of the STAT_SNAP
+write.
 
 The windowed mean iteration count is kept for each stream that has an egress
 (stream 0 in TRX, both streams in RX2). Every delivered frame of the stream
@@ -440,6 +444,13 @@ WINDOWS count increments, IRQ_STATUS.WIN of the stream is set, and the sum
 and frame count restart from 0. A write to WIN_CFG restarts both windows
 (sum and frame count) and keeps MEAN and WINDOWS. A frame delivered in the
 cycle of the write still counts in the old window.
+
+A window completes in the cycle after the one in which the last egress beat of
+its last frame is accepted. MEAN, WINDOWS and IRQ_STATUS.WIN take their new
+values at the end of that cycle, at every Z, in both builds and whatever the
+other traffic. A read therefore returns the new window when its access cycle
+is three or more cycles after that beat, and the interrupt output can rise two
+cycles after it.
 
 Register map
 ------------

@@ -312,7 +312,6 @@ module btn_stat
       logic [  WIN_MEAN_W-1:0] mean;
       logic [  WIN_MEAN_W-1:0] mean_r;
       logic [ WIN_COUNT_W-1:0] windows_r;
-      logic                    done_r;
 
       // The window length travels with the frame event, so a frame delivered
       // in the cycle of a WIN_CFG write completes its window under the old
@@ -333,9 +332,7 @@ module btn_stat
           sum_r     <= '0;
           mean_r    <= '0;
           windows_r <= '0;
-          done_r    <= 1'b0;
         end else begin
-          done_r <= complete;
           if (complete) begin
             mean_r    <= mean;
             windows_r <= windows_r + 1'b1;
@@ -352,7 +349,7 @@ module btn_stat
 
       assign o_win_mean[s]  = mean_r;
       assign o_win_count[s] = windows_r;
-      assign o_win_done[s]  = done_r;
+      assign o_win_done[s]  = complete;
     end else begin : g_absent
       assign o_win_mean[s]  = '0;
       assign o_win_count[s] = '0;
