@@ -36,6 +36,24 @@ module btn_stat_tb;
 
   always #1 clk = !clk;
 
+  // WINDOW LOG
+  // A pulse of o_win_done and every change of the mean and count are logged
+  // with the cycle in which they are seen, so the test can check the latency.
+  int                                      log_fd;
+  logic [NUM_STREAMS-1:0][ WIN_MEAN_W-1:0] last_mean = '0;
+  logic [NUM_STREAMS-1:0][WIN_COUNT_W-1:0] last_count = '0;
+
+  function automatic void log_window(int cycle);
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (win_done[s]) $fdisplay(log_fd, "D %0d %0d", s, cycle);
+      if (win_mean[s] != last_mean[s] || win_count[s] != last_count[s]) begin
+        $fdisplay(log_fd, "W %0d %0d %0d %0d", s, win_mean[s], win_count[s], cycle);
+      end
+      last_mean[s]  = win_mean[s];
+      last_count[s] = win_count[s];
+    end
+  endfunction
+
   btn_stat #(
       .BUILD(BUILD)
   ) u_dut (
@@ -76,7 +94,7 @@ module btn_stat_tb;
     string log_path;
     int stim_fd;
     int reads_fd;
-    int log_fd;
+    int request_cycle = 0;
     int cycle = 0;
     int fields;
     int windows[$];
@@ -138,12 +156,7 @@ module btn_stat_tb;
       );
       if (fields != 20) break;
 
-      // Window results
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        if (win_done[s]) begin
-          $fdisplay(log_fd, "W %0d %0d %0d %0d", s, win_mean[s], win_count[s], cycle);
-        end
-      end
+      log_window(cycle);
 
       for (int s = 0; s < NUM_STREAMS; s++) begin
         in_valid[s] = v[s][0];
@@ -164,20 +177,24 @@ module btn_stat_tb;
 
       // Reads. The request stays high in its acknowledge cycle and drops for
       // one cycle after it.
+      if (rd_ack && !(reading && rd_req && !ack_seen)) begin
+        $fdisplay(log_fd, "X %0d", cycle);
+      end
       if (ack_seen) begin
         rd_req   = 1'b0;
         ack_seen = 1'b0;
         if (read_index == READS_PER_WINDOW) reading = 1'b0;
       end else if (reading && rd_req && rd_ack) begin
-        $fdisplay(log_fd, "R %0d %0d %0d %0d %0d %0d", window, rd_stream, rd_entry, rd_counter,
-                  rd_data, cycle);
+        $fdisplay(log_fd, "R %0d %0d %0d %0d %0d %0d %0d", window, rd_stream, rd_entry, rd_counter,
+                  rd_data, cycle, request_cycle);
         read_index++;
         ack_seen = 1'b1;
       end else if (reading && !rd_req) begin
-        rd_stream  = 1'(read_index / (MCS_ENTRIES * STAT_COUNTERS));
-        rd_entry   = ENTRY_W'((read_index / STAT_COUNTERS) % MCS_ENTRIES);
-        rd_counter = STAT_COUNTER_W'(read_index % STAT_COUNTERS);
-        rd_req     = 1'b1;
+        rd_stream     = 1'(read_index / (MCS_ENTRIES * STAT_COUNTERS));
+        rd_entry      = ENTRY_W'((read_index / STAT_COUNTERS) % MCS_ENTRIES);
+        rd_counter    = STAT_COUNTER_W'(read_index % STAT_COUNTERS);
+        rd_req        = 1'b1;
+        request_cycle = cycle;
       end
       if (!reading && windows.size() > 0 && windows[0] <= cycle) begin
         window++;
@@ -202,11 +219,7 @@ module btn_stat_tb;
     repeat (DRAIN_CYCLES) begin
       @(negedge clk);
       cycle++;
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        if (win_done[s]) begin
-          $fdisplay(log_fd, "W %0d %0d %0d %0d", s, win_mean[s], win_count[s], cycle);
-        end
-      end
+      log_window(cycle);
     end
 
     for (int s = 0; s < NUM_STREAMS; s++) begin

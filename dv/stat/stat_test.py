@@ -15,6 +15,9 @@ MASK16 = (1 << 16) - 1
 READ_CYCLES = 4  # request, issue, data, acknowledge and the free cycle, rounded up
 READS_PER_WINDOW = STREAMS * ENTRIES * COUNTERS
 DRAIN_CYCLES = 20  # no new beats or frames at the end, so the testbench can stop the sources
+WIN_DONE_LATENCY = 1  # o_win_done, counted from the cycle of the last egress beat
+WIN_MEAN_LATENCY = 2  # first cycle in which WIN_MEAN shows the window
+MAX_READ_WAIT = 4  # cycles from the read request to its acknowledge
 
 
 def status_word(stream, entry, flips, iterations, parity_ok, gov_cut, len_err):
@@ -38,16 +41,19 @@ class InputPort:
     def step(self, mode, abort):
         rng = self.rng
         if self.beat is None and mode != "drain":
-            offer = {"burst": True, "stall": True, "random": rng.random() < 0.7}[mode]
+            offer = {"burst": True, "stall": True, "flood": True, "flood_stall": True,
+                     "random": rng.random() < 0.7}[mode]
             if offer:
                 if self.left == 0:
-                    self.left = 1 if mode != "random" else rng.choice([1, 1, 2, 3, 5])
+                    lengths = {"random": [1, 1, 2, 3, 5], "flood": [1] * 7 + [2],
+                               "flood_stall": [1] * 7 + [2]}.get(mode, [1])
+                    self.left = rng.choice(lengths)
                     self.entry = rng.choice(self.entries)
                 self.left -= 1
                 self.beat = (int(self.left == 0), self.entry)
         valid = self.beat is not None
         ready = {"burst": True, "stall": rng.random() < 0.5, "random": rng.random() < 0.6,
-                 "drain": True}[mode]
+                 "flood": True, "flood_stall": rng.random() < 0.5, "drain": True}[mode]
         closing = abort and self.in_frame
         if closing:
             # The port holds TREADY low in the cycle that closes a frame
@@ -134,6 +140,22 @@ def make_plan(rng, rx2):
         snapshots.append(cycle - 1)
         reads.append(cycle + 1)
         cycle += gap
+    for flood_index in range(2):
+        # Worst update load: every port ends a one-beat frame every cycle apart
+        # from short stalls and aborts, the egress delivers a frame every cycle
+        # and the encoder ends one every three. A read window runs in the middle.
+        start = cycle
+        length = 300 + gap + 400
+        phases.append((start, start + length, "flood", flood_index == 0))
+        snapshots.append(start + 300)
+        reads.append(start + 301)
+        later = start + 300 + gap + 60
+        snapshots += [later, later + 2]
+        restarts[start + 150] = (1, 0) if flood_index == 0 else (0, 3)
+        cycle += length
+        snapshots.append(cycle - 1)
+        reads.append(cycle + 1)
+        cycle += gap
     return phases, snapshots, restarts, reads, cycle
 
 
@@ -161,9 +183,10 @@ def generate(seed, rx2, stim_path, reads_path):
         egress.entries = entries
         if cycle >= total - DRAIN_CYCLES:
             mode = "drain"
-        port_mode = {"burst": "stall", "random": "random", "drain": "drain"}[mode]
+        port_mode = {"burst": "stall", "random": "random", "drain": "drain",
+                     "flood": "flood" if cycle % 40 < 30 else "flood_stall"}[mode]
         abort = [0, 0]
-        if mode == "random" and cycle - last_abort >= 2 and rng.random() < 0.05:
+        if mode in ("random", "flood") and cycle - last_abort >= 2 and rng.random() < 0.05:
             abort = [int(rng.random() < 0.6), int(rng.random() < 0.6)]
             last_abort = cycle
         row = []
@@ -172,9 +195,13 @@ def generate(seed, rx2, stim_path, reads_path):
             port_rows.append(port.step(port_mode, abort[s]))
         for s in range(STREAMS):
             row += list(port_rows[s]) + [abort[s]]
-        out = egress.step(mode if mode != "burst" or cycle % 97 < 90 else "random")
+        if mode == "flood":
+            out = egress.step("burst")
+        else:
+            out = egress.step(mode if mode != "burst" or cycle % 97 < 90 else "random")
         cw, cw_entry = 0, 0
-        if not rx2 and mode != "drain" and cycle >= next_cw and rng.random() < (0.9 if mode == "burst" else 0.3):
+        cw_chance = {"burst": 0.9, "flood": 1.0}.get(mode, 0.3)
+        if not rx2 and mode != "drain" and cycle >= next_cw and rng.random() < cw_chance:
             cw, cw_entry = 1, rng.choice(entries)
             next_cw = cycle + 3
         restart = cycle in restarts
@@ -186,7 +213,8 @@ def generate(seed, rx2, stim_path, reads_path):
         events.append((port_rows, abort, out, cw, cw_entry, cycle in snapshot_set, restart, log2n))
     stim_path.write_text("\n".join(lines) + "\n")
     reads_path.write_text("\n".join(str(r) for r in reads) + "\n")
-    return events
+    floods = [(start, end) for start, end, mode, _ in phases if mode == "flood"]
+    return events, floods
 
 
 # REFERENCE MODEL
@@ -205,8 +233,10 @@ class Reference:
                         for _ in range(STREAMS)]
         self.window_results = [[], []]
         self.updates = []  # RAM words written in the current cycle
-        self.figures = {"most_updates_in_a_cycle": 0, "cycles_with_three_updates": 0,
-                        "longest_delivery_burst": 0, "same_word_next_cycle": 0}
+        self.figures = {"updates": 0, "most_updates_in_a_cycle": 0,
+                        "cycles_with_three_updates": 0, "longest_delivery_burst": 0,
+                        "same_word_next_cycle": 0}
+        self.now = 0
         self.burst = 0
         self.previous_words = set()
 
@@ -259,12 +289,13 @@ class Reference:
             if window["frames"] == 1 << window["log2n"]:
                 window["mean"] = (window["sum"] << 8) >> window["log2n"]
                 window["count"] = (window["count"] + 1) & MASK16
-                self.window_results[stream].append((window["mean"], window["count"]))
+                self.window_results[stream].append((window["mean"], window["count"], self.now))
                 window["sum"] = 0
                 window["frames"] = 0
 
-    def cycle(self, event):
+    def cycle(self, now, event):
         port_rows, abort, out, cw, cw_entry, snapshot, restart, log2n = event
+        self.now = now
         self.updates = []
         if restart:
             for s in range(STREAMS):
@@ -285,6 +316,7 @@ class Reference:
     def count_rates(self, delivered):
         figures = self.figures
         words = set(self.updates)
+        figures["updates"] += len(words)
         figures["most_updates_in_a_cycle"] = max(figures["most_updates_in_a_cycle"], len(words))
         figures["cycles_with_three_updates"] += len(words) >= 3
         figures["same_word_next_cycle"] += len(words & self.previous_words)
@@ -295,15 +327,18 @@ class Reference:
 
 # CHECK
 
-def check(events, log_path, rx2):
+def check(events, floods, log_path, rx2):
     model = Reference(rx2)
-    for event in events:
-        model.cycle(event)
+    for now, event in enumerate(events):
+        model.cycle(now, event)
     snapshot_cycles = [c for c, e in enumerate(events) if e[5]]
     failures = []
     reads = 0
     nonzero = 0
+    loaded_reads = 0
+    longest_wait = 0
     window_seen = [[], []]
+    done_seen = [[], []]
     final = {}
     window_starts = {}
     ended = None
@@ -315,7 +350,7 @@ def check(events, log_path, rx2):
         if kind == "S":
             window_starts[values[0]] = values[1]
         elif kind == "R":
-            window, stream, entry, counter, value, cycle = values
+            window, stream, entry, counter, value, cycle, requested = values
             start = window_starts[window]
             before = sum(1 for c in snapshot_cycles if c < start)
             if sum(1 for c in snapshot_cycles if c < cycle) != before:
@@ -324,11 +359,20 @@ def check(events, log_path, rx2):
             expected = model.intervals[before][stream][entry][counter]
             reads += 1
             nonzero += expected != 0
+            loaded_reads += any(first <= cycle < last for first, last in floods)
+            longest_wait = max(longest_wait, cycle - requested)
             if value != expected:
                 failures.append(f"interval {before} stream {stream} entry {entry} counter "
                                 f"{counter}: read {value}, expected {expected}")
+            if cycle - requested > MAX_READ_WAIT:
+                failures.append(f"read at cycle {requested} acknowledged after "
+                                f"{cycle - requested} cycles")
+        elif kind == "X":
+            failures.append(f"read acknowledge without a request at cycle {values[0]}")
         elif kind == "W":
-            window_seen[values[0]].append((values[1], values[2]))
+            window_seen[values[0]].append(tuple(values[1:]))
+        elif kind == "D":
+            done_seen[values[0]].append(values[1])
         elif kind == "F":
             final[values[0]] = (values[1], values[2])
         elif kind == "E":
@@ -342,14 +386,23 @@ def check(events, log_path, rx2):
         failures.append(f"{reads} reads checked in {len(window_starts)} windows, "
                         f"expected {expected_reads}")
     for s in range(STREAMS):
-        if window_seen[s] != model.window_results[s]:
-            failures.append(f"stream {s} windows {window_seen[s][:6]}..., expected "
-                            f"{model.window_results[s][:6]}... ({len(window_seen[s])} against "
-                            f"{len(model.window_results[s])})")
-        last = model.window_results[s][-1] if model.window_results[s] else (0, 0)
+        # Each window shows at a fixed latency from the last egress beat of its last frame
+        expected = [(mean, count, cycle + WIN_MEAN_LATENCY)
+                    for mean, count, cycle in model.window_results[s]]
+        if window_seen[s] != expected:
+            wrong = [(seen, want) for seen, want in zip(window_seen[s], expected) if seen != want]
+            failures.append(f"stream {s} windows (mean, count, cycle seen): first difference "
+                            f"{wrong[:1]}, {len(window_seen[s])} seen against {len(expected)}")
+        expected_done = [cycle + WIN_DONE_LATENCY for _, _, cycle in model.window_results[s]]
+        if done_seen[s] != expected_done:
+            failures.append(f"stream {s} window done pulses {done_seen[s][:4]}..., expected "
+                            f"{expected_done[:4]}... ({len(done_seen[s])} against "
+                            f"{len(expected_done)})")
+        last = model.window_results[s][-1][:2] if model.window_results[s] else (0, 0)
         if final.get(s) != last:
             failures.append(f"stream {s} final window output {final.get(s)}, expected {last}")
-    figures = {"reads": reads, "nonzero_reads": nonzero, "snapshots": len(snapshot_cycles),
+    figures = {"reads": reads, "reads_under_load": loaded_reads, "longest_read_wait": longest_wait,
+               "nonzero_reads": nonzero, "snapshots": len(snapshot_cycles),
                "windows0": len(window_seen[0]), "windows1": len(window_seen[1])}
     figures.update(model.figures)
     return failures, figures
@@ -371,7 +424,7 @@ def main():
             folder = args.build_dir / name
             folder.mkdir(parents=True, exist_ok=True)
             stim, reads, log = folder / "stim.txt", folder / "reads.txt", folder / "sim.log"
-            events = generate(seed * 2 + int(rx2), rx2, stim, reads)
+            events, floods = generate(seed * 2 + int(rx2), rx2, stim, reads)
             log.unlink(missing_ok=True)
             run = subprocess.run([binary, f"+stim={stim}", f"+reads={reads}", f"+log={log}",
                                   "+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
@@ -380,7 +433,7 @@ def main():
             if run.returncode != 0 or not log.exists():
                 failures, figures = [f"simulator exit {run.returncode}, see {folder}/run.out"], {}
             else:
-                failures, figures = check(events, log, rx2)
+                failures, figures = check(events, floods, log, rx2)
             if failures:
                 failed += 1
                 print(f"FAIL {name}")
