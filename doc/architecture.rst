@@ -382,15 +382,34 @@ snapshots during bursts (including two snapshots two cycles apart), window
 restarts and LOG2N of 0 to 12. After every snapshot every counter of both
 streams is read while counting goes on.
 
+Two phases of about 2,400 cycles then run the worst update load. Each input
+port offers a frame in every cycle (one beat, or two beats for one frame in
+eight) and ends one in about four cycles of five, with TREADY random in ten
+cycles of every forty and with aborts. The egress delivers a one-beat frame in
+every cycle and the TRX encoder ends a frame every three cycles. A snapshot is taken under this
+load and every counter is read right after it, so the reads meet updates of
+the ending interval still in the pipeline and the updates of the next one.
+
+The test also checks these timing rules:
+
+- Every counter read returns the interval of the last snapshot, with at most
+  four cycles from the request to the acknowledge.
+- An acknowledge never comes without a request.
+- ``o_win_done`` pulses one cycle after the last egress beat of a window, and
+  the mean and count change in the next cycle.
+
 ==========================================  ==========  =============
 Figure (seed 1)                             TRX         RX2
 ==========================================  ==========  =============
-Counter reads checked                       2,912       2,912
+Counter reads checked                       4,576       4,576
+Reads under the worst update load           832         832
+Longest read, request to acknowledge        4           4
+RAM words written                           27,152      21,048
 Most RAM words written in one cycle         4           3
-Cycles with three or more words written     991         332
-Longest run of egress frames, cycles        92          92
-Same word updated in consecutive cycles     1,508       776
-Windows completed, stream 0 and stream 1    2,138, 0    1,098, 1,462
+Cycles with three or more words written     1,297       390
+Longest run of egress frames, cycles        2,405       2,403
+Same word updated in consecutive cycles     3,084       1,546
+Windows completed, stream 0 and stream 1    6,244, 0    3,112, 3,156
 ==========================================  ==========  =============
 to land commits. In TRX the encoder gives the same events for stream 1 and
 releases its references on a second decrement input of the code table.
