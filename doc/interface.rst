@@ -430,11 +430,10 @@ interval and starts the next in the cycle of the write (the cycle with PREADY
 high). Every event counted in that cycle or before belongs to the ending
 interval, and every later event to the next. The STAT registers read the
 counts of the last completed interval, and they read 0 before the first
-snapshot. A STAT read returns the interval that the last STAT_SNAP write
-ended from the first transfer after that write, so firmware never waits
-between the two. The read has two wait states, and at most four when its first
-access cycle is less than four cycles after the access cycle of the STAT_SNAP
-write.
+snapshot. Every STAT read after a STAT_SNAP write returns the interval that
+the write ended, including a read in the very next transfer. A STAT read has
+two wait states, or at most four when its first access cycle is less than four
+cycles after the access cycle of the STAT_SNAP write.
 
 The windowed mean iteration count is kept for each stream that has an egress
 (stream 0 in TRX, both streams in RX2). Every delivered frame of the stream
