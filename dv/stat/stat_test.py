@@ -141,9 +141,10 @@ def make_plan(rng, rx2):
         reads.append(cycle + 1)
         cycle += gap
     for flood_index in range(2):
-        # Worst update load: every port ends a one-beat frame every cycle apart
-        # from short stalls and aborts, the egress delivers a frame every cycle
-        # and the encoder ends one every three. A read window runs in the middle.
+        # WORST UPDATE LOAD
+        # The ports offer a frame every cycle, the egress delivers one every
+        # cycle and the encoder ends one every three cycles. A read window
+        # starts right after a snapshot in the middle.
         start = cycle
         length = 300 + gap + 400
         phases.append((start, start + length, "flood", flood_index == 0))
