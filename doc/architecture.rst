@@ -387,8 +387,9 @@ Each stream with an egress keeps a 13-bit frame count and a 16-bit sum of
 iterations in flops. The frame that makes the count reach 2^LOG2N loads
 WIN_MEAN with the sum, eight fraction bits appended, shifted right by LOG2N,
 increments WINDOWS and pulses the stream's WIN cause, and the sum and count
-restart. The update is two cycles after the frame's last egress beat, and the
-WIN cause is set one cycle later. A frame delivered in the cycle of a WIN_CFG
+restart. The frame event reaches the window one cycle after the frame's last
+egress beat, and WIN_MEAN, WINDOWS and the WIN cause all change at the end of
+that cycle. A frame delivered in the cycle of a WIN_CFG
 write still counts in the old window and can complete it. Frames from the
 next cycle on count in the new window.
 
@@ -404,15 +405,34 @@ snapshots during bursts (including two snapshots two cycles apart), window
 restarts and LOG2N of 0 to 12. After every snapshot every counter of both
 streams is read while counting goes on.
 
+Two phases of about 2,400 cycles then run the worst update load. Each input
+port offers a frame in every cycle (one beat, or two beats for one frame in
+eight) and ends one in about four cycles of five, with TREADY random in ten
+cycles of every forty and with aborts. The egress delivers a one-beat frame in
+every cycle and the TRX encoder ends a frame every three cycles. A snapshot is taken under this
+load and every counter is read right after it, so the reads meet updates of
+the ending interval still in the pipeline and the updates of the next one.
+
+The test also checks these timing rules:
+
+- Every counter read returns the interval of the last snapshot, with at most
+  four cycles from the request to the acknowledge.
+- An acknowledge never comes without a request.
+- ``o_win_done`` pulses one cycle after the last egress beat of a window, and
+  the mean and count change in the next cycle.
+
 ==========================================  ==========  =============
 Figure (seed 1)                             TRX         RX2
 ==========================================  ==========  =============
-Counter reads checked                       2,912       2,912
+Counter reads checked                       4,576       4,576
+Reads under the worst update load           832         832
+Longest read, request to acknowledge        4           4
+RAM words written                           27,152      21,048
 Most RAM words written in one cycle         4           3
-Cycles with three or more words written     991         332
-Longest run of egress frames, cycles        92          92
-Same word updated in consecutive cycles     1,508       776
-Windows completed, stream 0 and stream 1    2,138, 0    1,098, 1,462
+Cycles with three or more words written     1,297       390
+Longest run of egress frames, cycles        2,405       2,403
+Same word updated in consecutive cycles     3,084       1,546
+Windows completed, stream 0 and stream 1    6,244, 0    3,112, 3,156
 ==========================================  ==========  =============
 to land commits. In TRX the encoder gives the same events for stream 1 and
 releases its references on a second decrement input of the code table.
