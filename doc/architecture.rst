@@ -269,7 +269,8 @@ The ingress pulses ``o_ref_inc`` with the bank at each good header
 acceptance. The ROB pulses ``o_ref_dec`` when a frame's result is written. The
 ingress reports ``o_in_frame`` (a frame in progress or a first beat offered)
 and ``o_frame_end`` (a TLAST accepted or an abort), which the code table uses
-to land commits.
+to land commits. In TRX the encoder gives the same events for stream 1 and
+releases its references on a second decrement input of the code table.
 
 Register block
 --------------
@@ -434,8 +435,6 @@ Longest run of egress frames, cycles        2,405       2,403
 Same word updated in consecutive cycles     3,084       1,546
 Windows completed, stream 0 and stream 1    6,244, 0    3,112, 3,156
 ==========================================  ==========  =============
-to land commits. In TRX the encoder gives the same events for stream 1 and
-releases its references on a second decrement input of the code table.
 
 Encoder
 -------
