@@ -121,11 +121,27 @@ joined CI. A row that is gone or does not build must leave the
 table, and a time-out or a failing baseline fails the target, because the
 row was not run. No more than two rows may carry a waiver.
 
-A core row costs one build of the core testbench (70 s to 90 s with four
-rows building at once) and a few seconds of simulation. A top-level row costs
-a build of the whole TRX top at Z = 16, which took about seven minutes in the
-same conditions, so the top-level rows will dominate the time once they join
-CI.
+Builds
+------
+
+Every row builds its simulator through its suite's own makefile, with
+``mutate.py verilate`` in place of Verilator. That command verilates the
+row's copy in full and then compiles only the C++ files that differ from its
+baseline's, taking the baseline's objects for the rest. A row therefore waits
+until the baseline of its configuration is built, and the baseline objects
+are deleted only after the last row.
+
+Before the comparison, the row's own folder name is replaced by the
+baseline's in every generated file, because Verilator writes absolute source
+paths into its messages. A message printed by a reused object will therefore
+name the baseline's copy of the file, which holds the same text. Matching
+files are given the baseline's time stamps, so make's own dependency check
+decides what is compiled again, and a changed header still rebuilds every
+object that includes it. Verilator is run with ``--output-groups 0`` so that
+each module keeps its own files.
+
+``mutate.py run --full-builds`` compiles every row in full. We use it to
+check the shortcut against the normal build.
 
 Survivors
 ---------

@@ -390,6 +390,9 @@ class Job:
         self.failed = []
         self.build_time = 0.0
         self.run_time = 0.0
+        self.base = None  # baseline job whose objects the build reuses
+        self.built = threading.Event()
+        self.build_ok = False
 
 
 def parse_test(text):
@@ -426,8 +429,16 @@ def run_logged(command, cwd, log, limit, stop):
         return proc.returncode
 
 
-def verilator_command(args):
-    return f"VERILATOR={args.verilator} --build-jobs {args.build_jobs}"
+def verilator_command(job, args):
+    jobs = args.build_jobs
+    command = (f"{args.verilator} --build-jobs {jobs} --verilate-jobs {jobs}"
+               f" --output-groups 0")
+    base = job.base
+    if base is None or args.full_builds or not base.build_ok:
+        return f"VERILATOR={command}"
+    out = Path(args.build) / job.name
+    return (f"VERILATOR={args.python} {Path(__file__).resolve()} verilate --out {out}"
+            f" --base {Path(args.build) / base.name} -- {command}")
 
 
 def core_split(config):
@@ -437,10 +448,11 @@ def core_split(config):
 
 def build_job(job, tree, out, args, stop):
     log = out / "build.log"
+    verilator = verilator_command(job, args)
     if job.suite == "core":
         z, slots = core_split(job.config)
         command = ["make", "-f", "dv/core/core.mk", "core-build", f"CORE_ZS={z}",
-                   f"CORE_SLOTS={slots}", f"CORE_BUILD={out / 'coretb'}", verilator_command(args)]
+                   f"CORE_SLOTS={slots}", f"CORE_BUILD={out / 'coretb'}", verilator]
         vectors = out / "coretb" / "vec"
         vectors.parent.mkdir(parents=True, exist_ok=True)
         if not vectors.exists():
@@ -448,7 +460,7 @@ def build_job(job, tree, out, args, stop):
     else:
         binary = out / "toptb" / job.config / "obj" / "btn_top_tb"
         command = ["make", "-f", "dv/top/top.mk", str(binary), f"TOPTB_BUILD={out / 'toptb'}",
-                   f"TOPTB_JOBS={args.build_jobs}", verilator_command(args)]
+                   f"TOPTB_JOBS={args.build_jobs}", verilator]
     return run_logged(command, tree, log, args.build_timeout, stop)
 
 
@@ -457,7 +469,8 @@ def test_job(job, tree, out, args, stop):
     if job.suite == "core":
         z, slots = core_split(job.config)
         command = ["make", "-f", "dv/core/core.mk", "core-test", f"CORE_ZS={z}",
-                   f"CORE_SLOTS={slots}", f"CORE_BUILD={out / 'coretb'}", verilator_command(args)]
+                   f"CORE_SLOTS={slots}", f"CORE_BUILD={out / 'coretb'}",
+                   verilator_command(job, args)]
         if "all" not in job.names:
             command.append("CORE_SETS=" + " ".join(job.names))
         code = run_logged(command, tree, log, args.run_timeout, stop)
@@ -473,6 +486,7 @@ def test_job(job, tree, out, args, stop):
         if code != 0 and not failed:
             failed.append("core-test")
         return failed
+
     command = [args.python, "top_tests.py", "--build-dir", str(out / "toptb"), "--run",
                job.config] + job.names
     code = run_logged(command, tree / "dv" / "top", log, args.run_timeout, stop)
@@ -540,6 +554,13 @@ def tidy(out):
 
 
 def do_job(job, args, stop):
+    try:
+        return checked_job(job, args, stop)
+    finally:
+        job.built.set()
+
+
+def checked_job(job, args, stop):
     out = Path(args.build) / job.name
     tree = out / "tree"
     if out.exists():
@@ -569,9 +590,13 @@ def do_job(job, args, stop):
             job.verdict, job.detail = "unproved", f"eqy at {job.config}, see {out / 'test.log'}"
         return job
 
+    if job.base is not None:
+        job.base.built.wait()
     start = time.time()
     code = build_job(job, tree, out, args, stop)
     job.build_time = time.time() - start
+    job.build_ok = code == 0
+    job.built.set()
     if code is None:
         job.verdict, job.detail = "timeout", f"build over {args.build_timeout} s"
         return job
@@ -582,7 +607,9 @@ def do_job(job, args, stop):
     start = time.time()
     failed = test_job(job, tree, out, args, stop)
     job.run_time = time.time() - start
-    if not args.keep:
+
+    # Baseline objects stay until every row of their configuration is built
+    if not args.keep and job.row is not None:
         tidy(out)
     if failed is None:
         job.verdict, job.detail = "timeout", f"run over {args.run_timeout} s"
@@ -592,6 +619,75 @@ def do_job(job, args, stop):
     else:
         job.verdict = "survived"
     return job
+
+
+# OBJECT REUSE
+# A row's simulator is verilated in full, but only the C++ files that differ
+# from its baseline's are compiled again. Files are compared with each copy's
+# own folder name swapped for the baseline's. Verilator writes absolute source
+# paths into its messages, so a message from a reused object names the
+# baseline's copy of that file.
+GENERATED = {".cpp", ".h", ".mk"}
+COMPILED = {".o", ".d", ".gch"}
+
+
+def option_value(command, names):
+    for index, word in enumerate(command[:-1]):
+        if word in names:
+            return command[index + 1]
+    return None
+
+
+def reuse_objects(obj, base_obj, out, base):
+    """Back-date the generated files that match the baseline and take its objects."""
+    own, other = f"{out}/".encode(), f"{base}/".encode()
+    kept = compiled = 0
+    for path in obj.iterdir():
+        original = base_obj / path.name
+        if path.suffix not in GENERATED or not original.is_file():
+            continue
+        if path.read_bytes().replace(own, other) == original.read_bytes():
+            stamp = original.stat()
+            os.utime(path, ns=(stamp.st_atime_ns, stamp.st_mtime_ns))
+            kept += 1
+    for path in base_obj.iterdir():
+        if path.suffix in COMPILED and not (obj / path.name).exists():
+            shutil.copy2(path, obj / path.name)
+            compiled += 1
+    return kept, compiled
+
+
+def verilate(args):
+    command = args.tool[1:] if args.tool[:1] == ["--"] else list(args.tool)
+    if not command or "--binary" not in command:
+        return subprocess.call(command)
+
+    # --binary is --main --exe --build --timing, and the build is run below
+    index = command.index("--binary")
+    command[index:index + 1] = ["--main", "--exe", "--timing"]
+    code = subprocess.call(command)
+    if code != 0:
+        return code
+
+    obj = Path(option_value(command, ("--Mdir", "-Mdir")) or "obj_dir").resolve()
+    listings = sorted(obj.glob("*_classes.mk"))
+    if len(listings) != 1:
+        print(f"verilate: expected one class listing in {obj}, found {len(listings)}")
+        return 1
+    prefix = listings[0].name[:-len("_classes.mk")]
+    out, base = Path(args.out).resolve(), Path(args.base).resolve()
+    base_obj = base / obj.relative_to(out)
+    if (base_obj / f"{prefix}.mk").is_file():
+        kept, compiled = reuse_objects(obj, base_obj, out, base)
+        print(f"verilate: {kept} generated files match {base_obj}, {compiled} objects taken")
+    else:
+        print(f"verilate: no baseline objects in {base_obj}, building in full")
+
+    jobs = option_value(command, ("--build-jobs",)) or option_value(command, ("-j",)) or "1"
+    flags = [command[index + 1] for index, word in enumerate(command[:-1]) if word == "-MAKEFLAGS"]
+    make = ["make", "-C", str(obj), "-f", f"{prefix}.mk", "-j", str(int(jobs) or os.cpu_count())]
+    sys.stdout.flush()
+    return subprocess.call(make + flags)
 
 
 def make_vectors(configs, args):
@@ -660,6 +756,9 @@ def run(args):
         jobs.append(Job(f"m{row['id']}", suite, config, names, row))
     baselines = [Job(f"base_{suite}_{config}", suite, config, sorted(names))
                  for (suite, config), names in sorted(bases.items())]
+    for job in jobs:
+        job.base = next((base for base in baselines
+                         if (base.suite, base.config) == (job.suite, job.config)), None)
 
     start = time.time()
     if not make_vectors(bases, args):
@@ -681,6 +780,9 @@ def run(args):
         except KeyboardInterrupt:
             stop.set()
             raise
+    if not args.keep:
+        for base in baselines:
+            tidy(Path(args.build) / base.name)
 
     # VERDICTS
     # A kill counts only where the same test passes on the unchanged tree.
@@ -780,6 +882,13 @@ def main():
     p_run.add_argument("--all", action="store_true", help="rows outside CI too")
     p_run.add_argument("--only", nargs="+", metavar="ID")
     p_run.add_argument("--keep", action="store_true", help="keep simulator objects")
+    p_run.add_argument("--full-builds", action="store_true",
+                       help="compile every row's simulator in full instead of reusing baseline objects")
+
+    p_verilate = sub.add_parser("verilate", help="stand-in for verilator --binary in a row's build")
+    p_verilate.add_argument("--out", required=True, help="the row's folder")
+    p_verilate.add_argument("--base", required=True, help="the baseline's folder")
+    p_verilate.add_argument("tool", nargs=argparse.REMAINDER, help="the verilator command")
     args = parser.parse_args()
 
     if args.command == "draw":
@@ -788,6 +897,8 @@ def main():
         return join_ci(args)
     if args.command == "lines":
         return list_candidates(args)
+    if args.command == "verilate":
+        return verilate(args)
     args.build = str(Path(args.build).resolve())
     return run(args)
 
