@@ -31,10 +31,15 @@ ci         ``yes`` once the unit's own tests pass, so CI runs the row.
 waiver     Reason the row may survive, empty for every other row.
 =========  ================================================================
 
-A test is ``core:z16_s4:all`` (every set of the core testbench, built at
-Z = 16 with four slots), ``core:z16_s2:limit+reset`` (named sets),
-``top:trx_z16:rates`` (top-level tests, joined by ``+``) or ``eqy:Z=4``
-(an equivalence proof at the given parameters, see below).
+A test is one of these:
+
+- ``core:z16_s4:all`` (every set of the core testbench, built at Z = 16 with
+  four slots) or ``core:z16_s2:limit+reset`` (named sets).
+- ``top:trx_z16:rates`` (top-level tests, joined by ``+``).
+- ``stat:trx_rx2:all`` (the statistics unit testbench of ``dv/stat``, built
+  for the builds named in the middle field and run on its runner's own
+  seeds). This suite takes ``all`` only.
+- ``eqy:Z=4`` (an equivalence proof at the given parameters, see below).
 
 Drawing
 -------

@@ -83,14 +83,19 @@ KEYWORDS = {
 # TESTS
 # The quick subset that a row is run against, by unit. A test is
 # suite:config:names, where names are joined by + and "all" is the suite's
-# own default list.
-CORE_TEST = "core:z16_s4:all"
+# own default list. The statistics suite takes all only, and its config
+# lists the builds (trx_rx2).
+SUITES = ("core", "top", "stat")
+UNIT_TESTS = {
+    "core": "core:z16_s4:all",
+    "cnu": "core:z16_s4:all",
+    "stat": "stat:trx_rx2:all",
+}
 TOP_TESTS = {
     "csr": "top:trx_z16_c2:regs",
     "ctab": "top:trx_z16_c2:regs",
     "ing": "top:trx_z16_c2:len_err",
     "enc": "top:trx_z16_c2:enc_rates+enc_bp",
-    "stat": "top:trx_z16_c2:stat_window+stat_reset",
 }
 TOP_TEST = "top:trx_z16_c2:rates"
 
@@ -100,9 +105,7 @@ def unit_of(path):
 
 
 def test_of(unit):
-    if unit in ("core", "cnu"):
-        return CORE_TEST
-    return TOP_TESTS.get(unit, TOP_TEST)
+    return UNIT_TESTS.get(unit) or TOP_TESTS.get(unit, TOP_TEST)
 
 
 # TABLE
@@ -399,7 +402,9 @@ def parse_test(text):
     parts = text.split(":")
     if len(parts) == 2 and parts[0] == "eqy":
         return "eqy", parts[1], []
-    if len(parts) != 3 or parts[0] not in ("core", "top") or not parts[2]:
+    if len(parts) != 3 or parts[0] not in SUITES or not parts[1] or not parts[2]:
+        return None
+    if parts[0] == "stat" and (parts[2] != "all" or not set(stat_builds(parts[1])) <= {"trx", "rx2"}):
         return None
     return parts[0], parts[1], sorted(set(parts[2].split("+")))
 
@@ -446,6 +451,10 @@ def core_split(config):
     return match.groups() if match else (None, None)
 
 
+def stat_builds(config):
+    return config.split("_")
+
+
 def build_job(job, tree, out, args, stop):
     log = out / "build.log"
     verilator = verilator_command(job, args)
@@ -457,6 +466,11 @@ def build_job(job, tree, out, args, stop):
         vectors.parent.mkdir(parents=True, exist_ok=True)
         if not vectors.exists():
             vectors.symlink_to(Path(args.build).resolve() / "vectors" / "vec")
+    elif job.suite == "stat":
+        binaries = [str(out / "stat" / build / "obj" / "btn_stat_tb")
+                    for build in stat_builds(job.config)]
+        command = ["make", "-f", "dv/stat/stat.mk"] + binaries + [
+            f"STAT_BUILD={out / 'stat'}", f"STAT_JOBS={args.build_jobs}", verilator]
     else:
         binary = out / "toptb" / job.config / "obj" / "btn_top_tb"
         command = ["make", "-f", "dv/top/top.mk", str(binary), f"TOPTB_BUILD={out / 'toptb'}",
@@ -485,6 +499,21 @@ def test_job(job, tree, out, args, stop):
                 failed.append(set_log.stem)
         if code != 0 and not failed:
             failed.append("core-test")
+        return failed
+
+    # The statistics runner takes its own seed list and names each run build_seedN
+    if job.suite == "stat":
+        command = [args.python, "dv/stat/stat_test.py", "--build-dir", str(out / "stat" / "runs")]
+        for build in stat_builds(job.config):
+            command += ["--sim", f"{build}={out / 'stat' / build / 'obj' / 'btn_stat_tb'}"]
+        code = run_logged(command, tree, log, args.run_timeout, stop)
+        if code is None:
+            return None
+        text = log.read_text(errors="replace")
+        failed = re.findall(r"^FAIL (\S+)", text, re.M)
+        summary = re.search(r"^stat: (\d+) passed, (\d+) failed", text, re.M)
+        if (code != 0 or not summary or summary.group(1) == "0") and not failed:
+            failed.append("stat_test")
         return failed
 
     command = [args.python, "top_tests.py", "--build-dir", str(out / "toptb"), "--run",
@@ -539,7 +568,8 @@ def eqy_job(job, gold, gate, out, args, stop):
 
 def tidy(out):
     """Drop the simulator objects, keeping sources, logs and results."""
-    for folder in list(out.glob("coretb/*/")) + list(out.glob("toptb/*/obj")):
+    folders = list(out.glob("coretb/*/")) + list(out.glob("toptb/*/obj")) + list(out.glob("stat/*/obj"))
+    for folder in folders:
         if folder.is_symlink() or folder.name == "vec":
             continue
         if folder.name == "obj":
