@@ -557,10 +557,11 @@ def eqy_job(job, gold, gate, out, args, stop):
         files = " ".join(str(path) for path in build_files(tree))
         return (f"read_slang -D SYNTHESIS {files} --top {module} {' '.join(params)}\n"
                 f"prep -top {module}\nmemory_map\nopt_clean\n")
+    # Only the sby strategy is used. The sat strategy passed a register whose
+    # reset value was changed (rows 1 and 6, which the tests kill).
     config = out / "mutant.eqy"
     config.write_text(
         "[gold]\n" + read(gold) + "\n[gate]\n" + read(gate) + "\n[collect *]\njoin *\n"
-        + f"\n[strategy sat]\nuse sat\ndepth {args.eqy_depth}\n"
         + f"\n[strategy sby]\nuse sby\ndepth {args.eqy_depth}\nengine smtbmc bitwuzla\n")
     command = ["eqy", "-f", "-j", str(args.build_jobs), "-d", str(out / "eqy"), str(config)]
     return run_logged(command, out, out / "test.log", args.run_timeout, stop)
