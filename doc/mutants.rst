@@ -145,8 +145,29 @@ decides what is compiled again, and a changed header still rebuilds every
 object that includes it. Verilator is run with ``--output-groups 0`` so that
 each module keeps its own files.
 
-``mutate.py run --full-builds`` compiles every row in full. We use it to
-check the shortcut against the normal build.
+``mutate.py run --full-builds`` compiles every row in full, as before.
+
+We timed ``make mutants`` on the 33 CI rows before and after the change,
+both with ``MUTANTS_JOBS=4`` and ``MUTANTS_ARGS=--build-jobs 1`` on the
+shared eight-core machine.
+
+======================================  =======  ======================
+Run                                     Wall     CPU (user and system)
+======================================  =======  ======================
+Every row compiled in full              1,531 s  4,913 s
+Baseline objects reused                 593 s    1,846 s
+======================================  =======  ======================
+
+Both runs gave the same verdict and the same failing tests for every row.
+With reuse a top-level row builds in 19 s to 46 s instead of 140 s to 200 s,
+and a core row in 18 s to 31 s instead of about 95 s. The four baselines
+take 509 s of build time between them. Rows 2 and 4 were still compiled in
+full (about 195 s each), because their faults change the temporaries that
+Verilator declares in the class headers, and every file includes those.
+
+A lower C++ optimisation level does not pay here. At ``-O0`` a full TRX
+build at Z = 16 with two cores took 110 s of CPU instead of 158 s, but
+``rates``, ``regs`` and ``enc_rates`` ran in 18 s instead of 7 s.
 
 Survivors
 ---------
@@ -159,5 +180,36 @@ registers, so it holds for the given parameters only and must be repeated
 for every parameter value that a shipped build uses. What remains, two rows
 at most, is waived with a reason in the ``waiver`` column.
 
+Only the ``sby`` strategy of eqy is used. The ``sat`` strategy reported
+rows 1 and 6 as equivalent at Z = 16, although each sets a register's reset
+value to 1 and the top-level tests catch both. With ``sby`` alone both rows
+come out unproved, and a rewrite of row 6's line that keeps its value
+(``1'b0 & 1'b1``) is still proved equivalent.
+
 A unit's rows join CI, in the landing where the unit's own tests first pass,
 with ``mutate.py join UNIT``.
+
+Statistics rows
+---------------
+
+Rows 34, 36 and 37 run against the statistics unit testbench
+(``stat:trx_rx2:all``). They stay outside CI until each of them is killed.
+On the current testbench the results are as follows.
+
+===  ==========================  ========  ==========================================
+Row  Fault                       Verdict   Seen
+===  ==========================  ========  ==========================================
+34   ``d_valid_r`` reset to 1    survived  every seed passes on both builds
+36   ``rd_data_r`` reset to 1    killed    assertion ``a_rd_ack_has_req`` on every seed
+37   ``!=`` to ``==`` in         killed    counter reads differ from the model on
+     ``rd_addr`` bank select               every seed
+===  ==========================  ========  ==========================================
+
+Row 34 looks equivalent. The reset value of ``d_valid_r`` only feeds the
+forwarding select of the read-modify-write pipeline, and while that flag is
+wrong the stage it forwards into is empty, because ``b_valid_r`` and
+``c_valid_r`` are cleared by the same reset. If so, no test can kill it.
+The eqy proof cannot close it either, because it compares matched registers
+cycle by cycle and ``d_valid_r`` itself differs during reset. The ``sby``
+strategy found its partition not equivalent at the parameters of the frame
+counters (``COUNTERS=12,INC_W=12,DEPTH=16``).

@@ -110,8 +110,8 @@ customer's figures and are not adjusted to results.
 | Decoder and encoder at full load together, TRX rate 3/4, one bank, 300 frames each way | no stall on either side | LLR TREADY and encoder TREADY low for 0 cycles, no idle cycle on the coded output | `make enc-test` (duplex) |
 | Statistics update rate, up to four counter words written in one cycle, egress bursts of 92 one-beat frames, snapshots | no lost update | 2,912 counter reads a seed equal to an independent Python model, 3 seeds per build | `make stat-test` |
 | Formal proofs at Z = 4: ROB order and release, dispatcher order and bank use, code-table bank safety and commit landing, core completion bound | proved, every run decided | 6 of 6 proved (k-induction or PDR), about 2 minutes in all | `make formal` |
-| Mutants, 30 planted one-line faults across the units, drawn before the encoder and statistics existed | every fault caught or waived with a reason | 28 caught, 2 survivors waived (one equivalent, one not visible at the ports). Row 38, which replaced a row whose line the dispatcher rewrite removed, was run on its own | `make mutants` |
-| Mutants added for the encoder (3) and the statistics (3) | every fault caught or waived with a reason | encoder 3 of 3 caught. Statistics 1 survivor of 3 against the top-level tests, so these rows stay outside CI | `dv/mutants/mutate.py run --all --only 32 33 34 35 36 37` |
+| Mutants in CI, 33 planted one-line faults: the 30 first drawn (two of them replaced after their lines were removed) and 3 for the encoder | every fault caught or waived with a reason | 31 caught, 2 survivors waived (one equivalent, one not visible at the ports), 593 s and 1,846 CPU-seconds at four rows at a time | `make mutants` |
+| Mutants added for the statistics (3), against the statistics unit testbench | every fault caught or waived with a reason | 2 caught (rows 36 and 37), row 34 survives, so these rows stay outside CI | `dv/mutants/mutate.py run --all --only 34 36 37` |
 | Frame-path units at Z = 64 (dispatcher, ROB, code table, registers), RAMs as timed black boxes, on an earlier revision without the governor, dispatch policy and new registers | 2.5 ns | no negative slack, worst 645 ps (an input-to-output path of the dispatcher) | `make synth-units` |
 
 ## Known issues
@@ -137,9 +137,11 @@ Targets missed or not measured:
 - The top with black-box cores at Z = 64 was timed (940 ps of slack) on an
   earlier revision only. The encoder, statistics unit and governor have not
   been synthesized.
-- The encoder mutants run in CI. The statistics mutants do not: one of them
-  survives the top-level statistics tests that pass, and the statistics unit
-  testbench is not yet a mutant test suite.
+- The statistics mutants run against the statistics unit testbench but stay
+  outside CI, because row 34 (`d_valid_r` of `btn_stat_rmw` reset to 1)
+  survives it, as it survived the top-level tests. The fault looks
+  equivalent, since the pipeline stage that the flag forwards into is empty
+  after reset.
 - CI takes longer than the ten minutes aimed at for lint, test and elab,
   mostly to build the Z = 64 simulators.
 
