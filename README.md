@@ -110,7 +110,7 @@ customer's figures and are not adjusted to results.
 | Decoder and encoder at full load together, TRX rate 3/4, one bank, 300 frames each way | no stall on either side | LLR TREADY and encoder TREADY low for 0 cycles, no idle cycle on the coded output | `make enc-test` (duplex) |
 | Statistics update rate, up to four counter words written in one cycle, egress bursts of 92 one-beat frames, snapshots | no lost update | 2,912 counter reads a seed equal to an independent Python model, 3 seeds per build | `make stat-test` |
 | Formal proofs at Z = 4: ROB order and release, dispatcher order and bank use, code-table bank safety and commit landing, core completion bound | proved, every run decided | 6 of 6 proved (k-induction or PDR), about 2 minutes in all | `make formal` |
-| Mutants in CI, 33 planted one-line faults: the 30 first drawn (two of them replaced after their lines were removed) and 3 for the encoder | every fault caught or waived with a reason | 31 caught, 2 survivors waived (one equivalent, one not visible at the ports), 593 s and 1,846 CPU-seconds at four rows at a time | `make mutants` |
+| Mutants in CI, 33 planted one-line faults: the 30 first drawn (two of them replaced after their lines were removed) and 3 for the encoder | every fault caught or waived with a reason | 31 caught, 2 survivors waived (one equivalent, one not visible at the ports). 593 s and 1,846 CPU-seconds with four rows at a time, against 1,531 s and 4,913 CPU-seconds when every row was compiled in full | `make mutants` |
 | Mutants added for the statistics (3), against the statistics unit testbench | every fault caught or waived with a reason | 2 caught (rows 36 and 37), row 34 survives, so these rows stay outside CI | `dv/mutants/mutate.py run --all --only 34 36 37` |
 | Frame-path units at Z = 64 (dispatcher, ROB, code table, registers), RAMs as timed black boxes, on an earlier revision without the governor, dispatch policy and new registers | 2.5 ns | no negative slack, worst 645 ps (an input-to-output path of the dispatcher) | `make synth-units` |
 
