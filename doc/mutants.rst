@@ -31,10 +31,15 @@ ci         ``yes`` once the unit's own tests pass, so CI runs the row.
 waiver     Reason the row may survive, empty for every other row.
 =========  ================================================================
 
-A test is ``core:z16_s4:all`` (every set of the core testbench, built at
-Z = 16 with four slots), ``core:z16_s2:limit+reset`` (named sets),
-``top:trx_z16:rates`` (top-level tests, joined by ``+``) or ``eqy:Z=4``
-(an equivalence proof at the given parameters, see below).
+A test is one of these:
+
+- ``core:z16_s4:all`` (every set of the core testbench, built at Z = 16 with
+  four slots) or ``core:z16_s2:limit+reset`` (named sets).
+- ``top:trx_z16:rates`` (top-level tests, joined by ``+``).
+- ``stat:trx_rx2:all`` (the statistics unit testbench of ``dv/stat``, built
+  for the builds named in the middle field and run on its runner's own
+  seeds). This suite takes ``all`` only.
+- ``eqy:Z=4`` (an equivalence proof at the given parameters, see below).
 
 Drawing
 -------
@@ -121,11 +126,48 @@ joined CI. A row that is gone or does not build must leave the
 table, and a time-out or a failing baseline fails the target, because the
 row was not run. No more than two rows may carry a waiver.
 
-A core row costs one build of the core testbench (70 s to 90 s with four
-rows building at once) and a few seconds of simulation. A top-level row costs
-a build of the whole TRX top at Z = 16, which took about seven minutes in the
-same conditions, so the top-level rows will dominate the time once they join
-CI.
+Builds
+------
+
+Every row builds its simulator through its suite's own makefile, with
+``mutate.py verilate`` in place of Verilator. That command verilates the
+row's copy in full and then compiles only the C++ files that differ from its
+baseline's, taking the baseline's objects for the rest. A row therefore waits
+until the baseline of its configuration is built, and the baseline objects
+are deleted only after the last row.
+
+Before the comparison, the row's own folder name is replaced by the
+baseline's in every generated file, because Verilator writes absolute source
+paths into its messages. A message printed by a reused object will therefore
+name the baseline's copy of the file, which holds the same text. Matching
+files are given the baseline's time stamps, so make's own dependency check
+decides what is compiled again, and a changed header still rebuilds every
+object that includes it. Verilator is run with ``--output-groups 0`` so that
+each module keeps its own files.
+
+``mutate.py run --full-builds`` compiles every row in full, as before.
+
+We timed ``make mutants`` on the 33 CI rows before and after the change,
+both with ``MUTANTS_JOBS=4`` and ``MUTANTS_ARGS=--build-jobs 1`` on the
+shared eight-core machine.
+
+======================================  =======  ======================
+Run                                     Wall     CPU (user and system)
+======================================  =======  ======================
+Every row compiled in full              1,531 s  4,913 s
+Baseline objects reused                 593 s    1,846 s
+======================================  =======  ======================
+
+Both runs gave the same verdict and the same failing tests for every row.
+With reuse a top-level row builds in 19 s to 46 s instead of 140 s to 200 s,
+and a core row in 18 s to 31 s instead of about 95 s. The four baselines
+take 509 s of build time between them. Rows 2 and 4 were still compiled in
+full (about 195 s each), because their faults change the temporaries that
+Verilator declares in the class headers, and every file includes those.
+
+A lower C++ optimisation level does not pay here. At ``-O0`` a full TRX
+build at Z = 16 with two cores took 110 s of CPU instead of 158 s, but
+``rates``, ``regs`` and ``enc_rates`` ran in 18 s instead of 7 s.
 
 Survivors
 ---------
@@ -138,5 +180,36 @@ registers, so it holds for the given parameters only and must be repeated
 for every parameter value that a shipped build uses. What remains, two rows
 at most, is waived with a reason in the ``waiver`` column.
 
+Only the ``sby`` strategy of eqy is used. The ``sat`` strategy reported
+rows 1 and 6 as equivalent at Z = 16, although each sets a register's reset
+value to 1 and the top-level tests catch both. With ``sby`` alone both rows
+come out unproved, and a rewrite of row 6's line that keeps its value
+(``1'b0 & 1'b1``) is still proved equivalent.
+
 A unit's rows join CI, in the landing where the unit's own tests first pass,
 with ``mutate.py join UNIT``.
+
+Statistics rows
+---------------
+
+Rows 34, 36 and 37 run against the statistics unit testbench
+(``stat:trx_rx2:all``). They stay outside CI until each of them is killed.
+On the current testbench the results are as follows.
+
+===  ==========================  ========  ==========================================
+Row  Fault                       Verdict   Seen
+===  ==========================  ========  ==========================================
+34   ``d_valid_r`` reset to 1    survived  every seed passes on both builds
+36   ``rd_data_r`` reset to 1    killed    assertion ``a_rd_ack_has_req`` on every seed
+37   ``!=`` to ``==`` in         killed    counter reads differ from the model on
+     ``rd_addr`` bank select               every seed
+===  ==========================  ========  ==========================================
+
+Row 34 looks equivalent. The reset value of ``d_valid_r`` only feeds the
+forwarding select of the read-modify-write pipeline, and while that flag is
+wrong the stage it forwards into is empty, because ``b_valid_r`` and
+``c_valid_r`` are cleared by the same reset. If so, no test can kill it.
+The eqy proof cannot close it either, because it compares matched registers
+cycle by cycle and ``d_valid_r`` itself differs during reset. The ``sby``
+strategy found its partition not equivalent at the parameters of the frame
+counters (``COUNTERS=12,INC_W=12,DEPTH=16``).
