@@ -59,7 +59,9 @@ class Statistics:
         self.live[stream, entry, BACKPRESSURE] += cycles
 
     def snapshot(self):
+        """End the interval: its counts become readable and counting restarts from 0."""
         self.snap = self.live.copy()
+        self.live[:] = 0
 
     def read(self, stream, entry, counter):
         return int(self.snap[stream, entry, counter]) & COUNT_MASK

@@ -33,10 +33,21 @@ def test_snapshot_holds_until_the_next():
     assert st.read(1, 2, stats.PARITY_FAIL) == 1
     assert st.read(1, 2, stats.GOV_CUT) == 1
     st.snapshot()
-    assert st.read(1, 2, stats.FRAMES) == 2
-    assert st.read(1, 2, stats.CORRECTED) == 11
+    assert st.read(1, 2, stats.FRAMES) == 1
+    assert st.read(1, 2, stats.PARITY_FAIL) == 0
+    assert st.read(1, 2, stats.CORRECTED) == 1
     bins = sum(st.read(1, 2, stats.ITER_BASE + i) for i in range(8))
     assert bins == st.read(1, 2, stats.FRAMES)
+
+
+def test_interval_counts_restart_at_a_snapshot():
+    st = stats.Statistics()
+    st.backpressure(0, 5, 40)
+    st.deliver(0, 5, 4, True, 3, False)
+    st.snapshot()
+    st.snapshot()
+    assert st.read(0, 5, stats.FRAMES) == 0
+    assert st.read(0, 5, stats.BACKPRESSURE) == 0
 
 
 def test_encoded_frames_count_only_frames():
