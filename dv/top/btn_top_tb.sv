@@ -576,6 +576,7 @@ module btn_top_tb;
   int  burst_period = 0;
   int  burst_len = 0;
   bit  sink_hold = 1'b0;
+  longint sink_force_cycle = -1;  // ready in this one cycle whatever the hold
 
   task automatic sink_run();
     int burst_left = 0;
@@ -587,7 +588,8 @@ module btn_top_tb;
         since_burst = 0;
         burst_left  = burst_len;
       end
-      if (sink_hold || burst_left > 0) out_ready = 1'b0;
+      if (cycle == sink_force_cycle) out_ready = 1'b1;
+      else if (sink_hold || burst_left > 0) out_ready = 1'b0;
       else out_ready = (sink_rng.range(0, 99) < sink_prob);
       if (burst_left > 0) burst_left--;
     end
@@ -1454,21 +1456,35 @@ module btn_top_tb;
   end
 
   // STATISTICS MONITOR
-  longint        stat_live     [        2] [16][STAT_COUNTERS];
-  longint        stat_snap     [        2] [16][STAT_COUNTERS];
-  int            bp_pending    [NUM_PORTS];
-  int            bp_entry      [NUM_PORTS];
-  bit            bp_in_frame   [NUM_PORTS];
-  int            enc_bp_pending;
-  int            enc_bp_entry;
-  bit            enc_bp_in_frame;
-  int            win_log2      [        2];
-  longint        win_sum       [        2];
-  int            win_count     [        2];
-  logic   [31:0] win_value     [        2];
-  logic   [31:0] win_value_prev[        2];
-  int            snapshots = 0;
-  int            win_reads = 0;
+  longint stat_live[2][16][STAT_COUNTERS];  // current interval
+  longint stat_snap[2][16][STAT_COUNTERS];  // last completed interval
+  longint stat_run[2][16][STAT_COUNTERS];  // every event since reset
+  int bp_pending[NUM_PORTS];
+  int bp_entry[NUM_PORTS];
+  bit bp_in_frame[NUM_PORTS];
+  int enc_bp_pending;
+  int enc_bp_entry;
+  bit enc_bp_in_frame;
+  int win_log2[2];
+  longint win_sum[2];
+  int win_count[2];
+  logic [31:0] win_value[2];
+  logic [31:0] win_settled[2];  // every read from now on shows at least this window
+  logic [31:0] win_recent[2][$];  // windows completed within the latency
+  longint win_recent_at[2][$];
+  int win_latency = 0;
+  longint stat_cycle = 0;
+  longint snap_cycle = -1;
+  longint delivery_cycle = -1;
+  longint window_cycle = -1;
+  longint win_read_cycle = -1;
+  longint irq_write_cycle = -1;
+  longint snap_after_delivery = -1;
+  int snapshots = 0;
+  int snapshots_unread = 0;
+  bit snap_read = 1'b1;
+  int win_reads = 0;
+  int model_checks = 0;
 
   function automatic void stat_clear();
     for (int s = 0; s < 2; s++) begin
@@ -1476,13 +1492,16 @@ module btn_top_tb;
         for (int k = 0; k < STAT_COUNTERS; k++) begin
           stat_live[s][e][k] = 0;
           stat_snap[s][e][k] = 0;
+          stat_run[s][e][k]  = 0;
         end
       end
       win_log2[s] = 6;
       win_sum[s] = 0;
       win_count[s] = 0;
       win_value[s] = '0;
-      win_value_prev[s] = '0;
+      win_settled[s] = '0;
+      win_recent[s].delete();
+      win_recent_at[s].delete();
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       bp_pending[p] = 0;
@@ -1492,6 +1511,7 @@ module btn_top_tb;
     enc_bp_pending = 0;
     enc_bp_entry = 0;
     enc_bp_in_frame = 1'b0;
+    snap_read = 1'b1;
   endfunction
 
   initial stat_clear();
@@ -1500,17 +1520,22 @@ module btn_top_tb;
     return (NUM_PORTS > 1) ? p : 0;
   endfunction
 
+  function automatic void stat_add(int s, int e, int k, longint value);
+    stat_live[s][e][k] += value;
+    stat_run[s][e][k] += value;
+  endfunction
+
   function automatic void count_delivered(logic [STATUS_W-1:0] status);
     int s = int'(status[0]);
     int e = int'(status[4:1]);
     int iterations = int'(status[20:17]);
-    stat_live[s][e][STAT_FRAMES]++;
-    if (!status[21]) stat_live[s][e][STAT_PARITY_FAIL]++;
-    stat_live[s][e][STAT_CORRECTED] += longint'(status[16:5]);
-    if (status[22]) stat_live[s][e][STAT_GOV_CUT]++;
+    stat_add(s, e, STAT_FRAMES, 1);
+    stat_add(s, e, STAT_PARITY_FAIL, longint'(!status[21]));
+    stat_add(s, e, STAT_CORRECTED, longint'(status[16:5]));
+    stat_add(s, e, STAT_GOV_CUT, longint'(status[22]));
     if (iterations < 1 || iterations > MAX_ITER)
       fail($sformatf("delivered frame with %0d iterations", iterations));
-    else stat_live[s][e][STAT_ITER_BASE+iterations-1]++;
+    else stat_add(s, e, STAT_ITER_BASE + iterations - 1, 1);
 
     win_sum[s] += iterations;
     win_count[s]++;
@@ -1519,30 +1544,53 @@ module btn_top_tb;
       win_value[s][31:16] = win_value[s][31:16] + 16'd1;
       win_sum[s] = 0;
       win_count[s] = 0;
+      win_recent[s].push_back(win_value[s]);
+      win_recent_at[s].push_back(stat_cycle);
+      window_cycle = stat_cycle;
     end
+  endfunction
+
+  // A read may show a window once its last frame is delivered, and must show it win_latency
+  // cycles later. A read in the cycle of that delivery shows the window before.
+  function automatic void check_win_read(int w);
+    bit ok = (prdata === win_settled[w]);
+    for (int i = 0; i < win_recent[w].size(); i++) if (prdata === win_recent[w][i]) ok = 1'b1;
+    win_reads++;
+    win_read_cycle = stat_cycle;
+    if (!ok)
+      fail($sformatf(
+           "WIN_MEAN%0d read %h, testbench has %h and %0d windows pending",
+           w,
+           prdata,
+           win_settled[w],
+           win_recent[w].size()
+           ));
   endfunction
 
   always @(posedge clk) begin
     logic access;
     int   s;
+    stat_cycle++;
     access = psel && penable && pready && !pslverr;
     if (!rst_n) stat_clear();
     else begin
-      // Reads return the value of the cycle before the access cycle
+      // WIN_MEAN reads
       for (int w = 0; w < 2; w++) begin
-        if (access && !pwrite && paddr == (w == 0 ? REG_WIN_MEAN0 : REG_WIN_MEAN1)) begin
-          win_reads++;
-          if (prdata !== win_value_prev[w])
-            fail($sformatf("WIN_MEAN%0d read %h, testbench has %h", w, prdata, win_value_prev[w]));
+        while (win_recent_at[w].size() > 0 &&
+               win_recent_at[w][0] + longint'(win_latency) <= stat_cycle) begin
+          win_settled[w] = win_recent[w].pop_front();
+          void'(win_recent_at[w].pop_front());
         end
-        win_value_prev[w] = win_value[w];
+        if (access && !pwrite && paddr == (w == 0 ? REG_WIN_MEAN0 : REG_WIN_MEAN1))
+          check_win_read(w);
       end
+      if (access && pwrite && paddr == REG_IRQ_STATUS) irq_write_cycle = stat_cycle;
 
       // Abort closes the frame in progress before the stall of its own cycle is counted
       for (int p = 0; p < NUM_PORTS; p++) begin
         s = port_stream(p);
         if (access && pwrite && paddr == REG_ING_ABORT && pwdata[s] && bp_in_frame[p]) begin
-          stat_live[s][bp_entry[p]][STAT_BACKPRESSURE] += bp_pending[p];
+          stat_add(s, bp_entry[p], STAT_BACKPRESSURE, bp_pending[p]);
           bp_pending[p]  = 0;
           bp_in_frame[p] = 1'b0;
         end
@@ -1551,7 +1599,7 @@ module btn_top_tb;
           if (!bp_in_frame[p]) bp_entry[p] = int'(in_user[p][3:0]);
           bp_in_frame[p] = 1'b1;
           if (in_last[p]) begin
-            stat_live[s][bp_entry[p]][STAT_BACKPRESSURE] += bp_pending[p];
+            stat_add(s, bp_entry[p], STAT_BACKPRESSURE, bp_pending[p]);
             bp_pending[p]  = 0;
             bp_in_frame[p] = 1'b0;
           end
@@ -1561,7 +1609,7 @@ module btn_top_tb;
       // Encoder input of the transmit stream, counted against stream 1 whatever its TUSER
       if (NUM_PORTS == 1) begin
         if (access && pwrite && paddr == REG_ING_ABORT && pwdata[1] && enc_bp_in_frame) begin
-          stat_live[1][enc_bp_entry][STAT_BACKPRESSURE] += enc_bp_pending;
+          stat_add(1, enc_bp_entry, STAT_BACKPRESSURE, enc_bp_pending);
           enc_bp_pending  = 0;
           enc_bp_in_frame = 1'b0;
         end
@@ -1570,16 +1618,19 @@ module btn_top_tb;
           if (!enc_bp_in_frame) enc_bp_entry = int'(enc_user[3:0]);
           enc_bp_in_frame = 1'b1;
           if (enc_last) begin
-            stat_live[1][enc_bp_entry][STAT_BACKPRESSURE] += enc_bp_pending;
+            stat_add(1, enc_bp_entry, STAT_BACKPRESSURE, enc_bp_pending);
             enc_bp_pending  = 0;
             enc_bp_in_frame = 1'b0;
           end
         end
       end
 
-      if (out_valid && out_ready && out_last) count_delivered(out_user);
+      if (out_valid && out_ready && out_last) begin
+        count_delivered(out_user);
+        delivery_cycle = stat_cycle;
+      end
       if (cw_valid && cw_ready && cw_last && cw_user[4])
-        stat_live[1][int'(cw_user[3:0])][STAT_FRAMES]++;
+        stat_add(1, int'(cw_user[3:0]), STAT_FRAMES, 1);
 
       if (access && pwrite && paddr == REG_WIN_CFG) begin
         win_log2[0] = int'(pwdata[3:0]);
@@ -1590,10 +1641,16 @@ module btn_top_tb;
         end
       end
 
-      // Events of the snapshot's own cycle belong to the interval it ends
+      // The snapshot ends the interval after the events of its own cycle and restarts the counts
       if (access && pwrite && paddr == REG_STAT_SNAP && pwdata[0]) begin
+        if (!snap_read) snapshots_unread++;
         stat_snap = stat_live;
+        for (int i = 0; i < 2; i++)
+        for (int e = 0; e < 16; e++) for (int k = 0; k < STAT_COUNTERS; k++) stat_live[i][e][k] = 0;
         snapshots++;
+        snap_read = 1'b0;
+        snap_cycle = stat_cycle;
+        snap_after_delivery = (delivery_cycle < 0) ? -1 : stat_cycle - delivery_cycle;
       end
     end
   end
@@ -1637,13 +1694,152 @@ module btn_top_tb;
     return sum;
   endfunction
 
+  // Counter k since reset, over stream s or over both streams when s is negative
+  function automatic longint stat_run_total(int k, int s);
+    longint sum = 0;
+    for (int i = 0; i < 2; i++)
+    if (s < 0 || s == i) for (int e = 0; e < 16; e++) sum += stat_run[i][e][k];
+    return sum;
+  endfunction
+
+  // SYNCHRONIZED STATISTICS EVENTS
+  // Waits for the held last beat of a stream s frame and lets the sink take it four edges on,
+  // so an access can still be placed up to two cycles before the delivery. Returns the cycle
+  // value the script sees at the negedge after that acceptance.
+  task automatic release_held(int s, longint limit, output longint accept, output bit ok);
+    longint start = cycle;
+    ok = 1'b0;
+    accept = -1;
+    while (!(out_valid && out_last && !out_ready && int'(out_user[0]) == s)) begin
+      if (cycle - start > limit) begin
+        fail($sformatf("no held last beat of stream %0d at the egress", s));
+        return;
+      end
+      @(negedge clk);
+    end
+    sink_force_cycle = cycle + 3;
+    accept = cycle + 4;
+    ok = 1'b1;
+  endtask
+
+  // An APB access whose PREADY edge is at script cycle target, with no wait state
+  task automatic apb_at(longint target, bit write, logic [15:0] addr, logic [31:0] data,
+                        output logic [31:0] rdata, output logic err, output bit placed);
+    placed = (target - 2 >= cycle);
+    if (!placed) begin
+      fail($sformatf("access to %h cannot start in time for cycle %0d", addr, target));
+      return;
+    end
+    while (cycle < target - 2) @(negedge clk);
+    apb_transfer(write, addr, data, 4'hF, rdata, err);
+    placed = (cycle == target);
+  endtask
+
+  // STAT_SNAP in the cycle the last beat of a frame is accepted
+  task automatic snap_at_end(int s, longint limit);
+    longint accept;
+    logic [31:0] rdata;
+    logic err;
+    bit ok;
+    release_held(s, limit, accept, ok);
+    if (!ok) return;
+    apb_at(accept, 1'b1, REG_STAT_SNAP, 32'h1, rdata, err, ok);
+    $display("FIGURE snapshot_minus_delivery %0d", snap_cycle - delivery_cycle);
+    if (!ok || snap_cycle != delivery_cycle)
+      fail("STAT_SNAP write not placed in the cycle of the last egress beat");
+  endtask
+
+  // WIN_MEAN read d cycles after the delivery that completes a window
+  task automatic win_read_at(int s, int d, longint limit);
+    longint accept;
+    logic [31:0] rdata;
+    logic err;
+    bit ok;
+    if (win_count[s] + 1 != (1 << win_log2[s])) begin
+      fail($sformatf("the next frame of stream %0d does not complete a window", s));
+      return;
+    end
+    release_held(s, limit, accept, ok);
+    if (!ok) return;
+    apb_at(accept + d, 1'b0, s == 0 ? REG_WIN_MEAN0 : REG_WIN_MEAN1, 32'h0, rdata, err, ok);
+    $display("FIGURE win_read_minus_window_%0d %0d (0x%h)", d, win_read_cycle - window_cycle,
+             rdata);
+    if (!ok || win_read_cycle - window_cycle != longint'(d))
+      fail($sformatf("WIN_MEAN read not placed %0d cycles after the window", d));
+  endtask
+
+  // The arrival cycle of the WIN cause is found from o_irq, which follows IRQ_STATUS with the
+  // same delay as after a W1C write. W1C writes then meet the arrival one cycle early, in its
+  // cycle and one cycle late. Needs IRQ_ENABLE.WIN of the stream, windows of one frame and four
+  // one-beat frames of stream s held at the egress.
+  task automatic irq_meet(int s, longint limit);
+    logic   [31:0] bit_mask = 32'(1) << (6 + s);
+    logic   [31:0] rdata;
+    logic          err;
+    longint        accept;
+    longint        rise;
+    longint        write_edge;
+    int            write_delay;
+    int            arrival;
+    bit            want;
+    bit            ok;
+
+    // Cause arrival seen at o_irq
+    apb_write(REG_IRQ_STATUS, 32'hFF, 4'hF, 0);
+    repeat (2) @(negedge clk);
+    if (irq !== 1'b0) fail("o_irq high with IRQ_STATUS cleared");
+    release_held(s, limit, accept, ok);
+    if (!ok) return;
+    while (irq !== 1'b1 && cycle - accept < longint'(win_latency + 20)) @(negedge clk);
+    rise = cycle;
+    if (irq !== 1'b1) begin
+      fail("o_irq never rose after a window completed");
+      return;
+    end
+
+    // Delay from a W1C write to o_irq
+    apb_write(REG_IRQ_STATUS, bit_mask, 4'hF, 0);
+    write_edge = cycle;
+    while (irq !== 1'b0 && cycle - write_edge < 8) @(negedge clk);
+    write_delay = int'(cycle - write_edge);
+    arrival = int'(rise - accept) - write_delay;
+    $display("FIGURE win_cause_after_delivery %0d irq_after_write %0d", arrival, write_delay);
+    if (irq !== 1'b0) begin
+      fail("o_irq stayed high after the W1C write");
+      return;
+    end
+
+    // W1C writes around the arrival
+    for (int offset = -1; offset <= 1; offset++) begin
+      want = (offset <= 0);
+      apb_write(REG_IRQ_STATUS, 32'hFF, 4'hF, 0);
+      release_held(s, limit, accept, ok);
+      if (!ok) return;
+      apb_at(accept + arrival + offset, 1'b1, REG_IRQ_STATUS, bit_mask, rdata, err, ok);
+      if (!ok || irq_write_cycle - delivery_cycle != longint'(arrival + offset)) begin
+        fail($sformatf("W1C write not placed %0d cycles after the delivery", arrival + offset));
+        continue;
+      end
+      repeat (win_latency + 4) @(negedge clk);
+      apb_read(REG_IRQ_STATUS, rdata, err);
+      $display("FIGURE win_cause_w1c_offset_%0d %0d", offset, (rdata & bit_mask) != 0);
+      if (((rdata & bit_mask) != 0) != want)
+        fail($sformatf(
+             "WIN cause of stream %0d with its W1C write %0d cycles after its arrival: %s",
+             s,
+             offset,
+             want ? "cleared, expected set" : "set, expected cleared"
+             ));
+    end
+  endtask
+
   // CODEC COMMANDS
   function automatic longint coded_done_index();
     return (cw_expected.size() > 0) ? longint'(cw_expected[0].index) : longint'(1) << 40;
   endfunction
 
   task automatic codec_command_run(string cmd, string line);
-    int a, b, c;
+    int a, b, c, d;
     case (cmd)
       "EGO": begin
         void'($sscanf(line, "EGO %d", a));
@@ -1760,12 +1956,20 @@ module btn_top_tb;
         stat_check(a, b, nonzero);
       end
       "STATALL": begin
+        // A snapshot under traffic must hold at least a frames, so the check cannot pass idle
         int nonzero = 0;
+        a = 0;
+        void'($sscanf(line, "STATALL %d", a));
         for (int s = 0; s < 2; s++) for (int e = 0; e < 16; e++) stat_check(s, e, nonzero);
+        snap_read = 1'b1;
         $display("FIGURE stat_snapshots %0d frames %0d parity_fail %0d corrected %0d", snapshots,
                  stat_total(STAT_FRAMES), stat_total(STAT_PARITY_FAIL), stat_total(STAT_CORRECTED));
         $display("FIGURE stat_gov_cut %0d backpressure %0d nonzero %0d", stat_total(STAT_GOV_CUT),
                  stat_total(STAT_BACKPRESSURE), nonzero);
+        if (a > 0) $display("FIGURE stat_snapshot_cycles_after_delivery %0d", snap_after_delivery);
+        if (stat_total(STAT_FRAMES) < a)
+          fail($sformatf(
+               "snapshot holds %0d frames, expected at least %0d", stat_total(STAT_FRAMES), a));
       end
       "STATMIN": begin
         // The snapshot has at least a counts of counter b, so a test cannot pass on an idle run
@@ -1774,6 +1978,58 @@ module btn_top_tb;
           fail($sformatf(
                "counter %0d totals %0d in the snapshot, expected at least %0d", b, stat_total(b), a
                ));
+      end
+      "STATRUN": begin
+        // Counter b since reset, over stream c or both streams, is at least a
+        c = -1;
+        void'($sscanf(line, "STATRUN %d %d %d", a, b, c));
+        $display("FIGURE stat_run_counter%0d_stream%0d %0d", b, c, stat_run_total(b, c));
+        if (stat_run_total(b, c) < a)
+          fail($sformatf(
+               "counter %0d of stream %0d totals %0d since reset, expected at least %0d",
+               b,
+               c,
+               stat_run_total(
+                   b, c
+               ),
+               a
+               ));
+      end
+      "STATMODEL": begin
+        // Count of the model's expected frames for stream a, entry b, counter c since reset
+        void'($sscanf(line, "STATMODEL %d %d %d %d", a, b, c, d));
+        model_checks++;
+        if (32'(stat_run[a][b][c]) != 32'(d))
+          fail($sformatf(
+               "stream %0d entry %0d counter %0d: testbench counted %0d, model has %0d",
+               a,
+               b,
+               c,
+               stat_run[a][b][c],
+               d
+               ));
+      end
+      "STATDONE": begin
+        // Every interval since reset was read in full, and there were at least a of them
+        void'($sscanf(line, "STATDONE %d", a));
+        $display("FIGURE stat_intervals %0d unread %0d model_counts %0d", snapshots,
+                 snapshots_unread + !snap_read, model_checks);
+        if (snapshots < a) fail($sformatf("%0d snapshots, expected at least %0d", snapshots, a));
+        if (snapshots_unread > 0 || !snap_read)
+          fail($sformatf("%0d intervals were never read", snapshots_unread + !snap_read));
+      end
+      "WINLAT": void'($sscanf(line, "WINLAT %d", win_latency));
+      "SNAPEND": begin
+        void'($sscanf(line, "SNAPEND %d %d", a, b));
+        snap_at_end(a, longint'(b));
+      end
+      "WINREAD": begin
+        void'($sscanf(line, "WINREAD %d %d %d", a, b, c));
+        win_read_at(a, b, longint'(c));
+      end
+      "IRQMEET": begin
+        void'($sscanf(line, "IRQMEET %d %d", a, b));
+        irq_meet(a, longint'(b));
       end
       "WINSUM": $display("FIGURE win_reads_checked %0d", win_reads);
       "STEPDROP": begin
@@ -1799,7 +2055,8 @@ module btn_top_tb;
     known = 1'b1;
     case (cmd)
       "EGO", "EWAIT", "CWWAIT", "CWBP", "CWHOLD", "EEND", "EMARK", "ETPUT", "ESTEP", "EFIRST", "STATCHK",
-          "STATALL", "STATMIN", "WINSUM", "STEPDROP":
+          "STATALL", "STATMIN", "STATRUN", "STATMODEL", "STATDONE", "WINLAT", "SNAPEND", "WINREAD",
+          "IRQMEET", "WINSUM", "STEPDROP":
       codec_command_run(cmd, line);
       default: known = 1'b0;
     endcase
