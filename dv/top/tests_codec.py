@@ -456,20 +456,72 @@ def t_codec_load(tb, frames=240):
 
 # STATISTICS TESTS
 
+# Cycles from the acceptance of the last egress beat of a window to WIN_MEAN and
+# IRQ_STATUS.WIN showing that window
+WIN_MEAN_LATENCY = 8
+LENGTH_ERRORS = ("early", "late", "keep_mid", "keep_last", "keep_extra")
+
+
+def stat_begin(tb):
+    tb.cmd(f"WINLAT {WIN_MEAN_LATENCY}")
+
+
+def snapshot_under_traffic(tb):
+    tb.write(STAT_SNAP, 1)
+    tb.cmd("STATALL 1")
+
+
+def model_counts(tb, counters=(stats.FRAMES,)):
+    """The testbench's counts since reset against the model's expected frames of this phase."""
+    counts = tb.delivered_statistics(tb.phase)
+    for s in range(2):
+        for e in range(16):
+            for k in counters:
+                tb.cmd(f"STATMODEL {s} {e} {k} {counts.read(s, e, k)}")
+
+
+def error_frames(tb, port, entries=range(13)):
+    """One frame of every header and length error on a port."""
+    stream = tb.port_stream(port)
+    tb.frame(port, 14, "random")
+    tb.frame(port, int(tb.rng.choice(list(entries))), "random", stream=1 - stream)
+    for kind in LENGTH_ERRORS:
+        entry = int(tb.rng.integers(0, 4 if kind == "early" else 13))
+        tb.frame(port, entry, "awgn", 3.0, error=kind)
+
+
 def mixed_traffic(tb, frames, errors=True):
     """Good frames with header and length errors on every port, at mixed SNR."""
     for port in range(tb.ports):
+        if errors:
+            error_frames(tb, port)
         for _ in range(frames):
             pick = tb.rng.random()
             if errors and pick < 0.1:
                 tb.frame(port, int(tb.rng.integers(13, 16)), "random")
             elif errors and pick < 0.2:
-                kind = str(tb.rng.choice(["early", "late", "keep_mid", "keep_last", "keep_extra"]))
+                kind = str(tb.rng.choice(LENGTH_ERRORS))
                 entry = int(tb.rng.integers(0, 4 if kind == "early" else 13))
                 tb.frame(port, entry, "awgn", 3.0, error=kind)
             else:
                 tb.frame(port, int(tb.rng.integers(0, 13)), "awgn",
                          float(tb.rng.uniform(1.0, 5.0)))
+
+
+def encoder_errors(tb):
+    """Every header and length error on the encoder input, between good frames."""
+    tb.enc_frame(14)
+    tb.enc_frame(int(tb.rng.integers(0, 13)), stream=0)
+    for kind in LENGTH_ERRORS:
+        tb.enc_frame(int(tb.rng.integers(0, 4 if kind == "early" else 13)), error=kind)
+        tb.enc_frame(int(tb.rng.integers(0, 13)))
+
+
+def overload(tb, frames):
+    """Frames of random LLRs at full rate, which fill the cores so the governor cuts."""
+    for port in range(tb.ports):
+        for _ in range(frames):
+            tb.frame(port, int(tb.rng.integers(0, 4)), "random")
 
 
 def stat_invalidate(tb):
@@ -479,46 +531,68 @@ def stat_invalidate(tb):
     commit_both(tb)
 
 
+def run_checks(tb, frames):
+    """Counts since reset that the run must have produced, so no check passes on idle ports."""
+    tb.cmd(f"STATRUN {frames} {stats.FRAMES} -1")
+    for s in range(2):
+        tb.cmd(f"STATRUN 1 {stats.BACKPRESSURE} {s}")
+    tb.cmd(f"STATRUN 1 {stats.PARITY_FAIL} -1")
+
+
 def t_stat_mixed(tb):
     """Every counter of a mixed run against the testbench's counts, with snapshots under traffic."""
     codec_setup(tb)
     stat_invalidate(tb)
+    stat_begin(tb)
     tb.cmd("GOV 1")
     tb.note("counts read 0 before the first snapshot")
     tb.cmd("STATALL")
-    tb.backpressure(60, 150, 40)
     tb.cmd("CWBP 60")
     for half, et in enumerate((True, False)):
         tb.set_ctrl(et)
+        tb.backpressure(60, 150, 40)
         base = tb.exp_count[0]
         for p in range(tb.ports):
             tb.hold(p)
         mixed_traffic(tb, 30)
         if tb.build == "trx":
             tb.enc_hold()
+            encoder_errors(tb)
             encoder_traffic(tb, 20, entries=range(13), errors=("early", "late", "keep_mid"))
-            tb.enc_frame(14)
             tb.enc_release()
         for p in range(tb.ports):
             tb.release(p)
-        tb.cmd(f"WAIT_OUT 0 {base + 8} 40000")
+        tb.cmd(f"WAIT_IDX 0 {base + 8} 40000")
         tb.note(f"snapshot under traffic, half {half}")
-        snapshot(tb)
+        snapshot_under_traffic(tb)
         tb.idle(int(tb.rng.integers(50, 300)))
         snapshot(tb)
+        drain(tb, 60000)
+
+        tb.note(f"governor cuts at full load, half {half}")
+        tb.backpressure(100, 0, 0)
+        base = tb.exp_count[0]
         for p in range(tb.ports):
-            tb.wait_sent(p)
+            tb.hold(p)
+        overload(tb, 60)
+        for p in range(tb.ports):
+            tb.release(p)
+        tb.cmd(f"WAIT_IDX 0 {base + 20} 40000")
+        snapshot_under_traffic(tb)
+        drain(tb, 60000)
     if tb.build == "trx":
         tb.enc_end()
     tb.end()
     tb.note("snapshot after the run")
     snapshot(tb)
-    model_frames(tb)
-    tb.cmd(f"STATMIN 1 {stats.BACKPRESSURE}")
-    tb.cmd(f"STATMIN 1 {stats.PARITY_FAIL}")
-    tb.cmd(f"STATMIN 100 {stats.FRAMES}")
+    model_counts(tb)
+    tb.cmd("STATDONE 6")
+    run_checks(tb, 200)
+    for s in streams(tb):
+        tb.cmd(f"STATRUN 1 {stats.GOV_CUT} {s}")
     tb.note("no event since the last snapshot")
     snapshot(tb)
+    tb.cmd(f"STATMIN 0 {stats.FRAMES}")
 
 
 def t_stat_window(tb):
@@ -526,6 +600,7 @@ def t_stat_window(tb):
     codec_setup(tb)
     stat_invalidate(tb)
     disable_governor(tb)
+    stat_begin(tb)
     tb.write(IRQ_STATUS, 0xFF)
     tb.write(IRQ_ENABLE, 1 << 6)
     window_streams = streams(tb)
@@ -551,6 +626,7 @@ def t_stat_window(tb):
             for s in window_streams:
                 tb.cmd(f"PRINT win_mean{s}_under_traffic {WIN_MEAN[s]:x}")
         drain(tb)
+        tb.idle(WIN_MEAN_LATENCY)
         completed = False
         for s in window_streams:
             counts = tb.iteration_counts(s)
@@ -580,7 +656,7 @@ def t_stat_window(tb):
     tb.read(WIN_CFG, 12 | 12 << 8)
     tb.write(STAT_SNAP, 1)
     model_statistics(tb)
-    tb.cmd("STATALL")
+    tb.cmd("STATALL 1")
     tb.cmd("WINSUM")
     tb.end()
 
@@ -599,6 +675,7 @@ def t_stat_stall(tb):
     commit_both(tb)
     tb.set_ctrl(True)
     tb.cmd("GOV 1")
+    stat_begin(tb)
 
     tb.note("egress stalled until every port stalls")
     tb.cmd("HOLD 1")
@@ -620,7 +697,7 @@ def t_stat_stall(tb):
     tb.backpressure(100, 0, 0)
     tb.cmd("HOLD 0")
     tb.idle(int(tb.rng.integers(30, 120)))
-    snapshot(tb)
+    snapshot_under_traffic(tb)
     drain(tb, 60000)
     snapshot(tb)
 
@@ -650,7 +727,9 @@ def t_stat_stall(tb):
         tb.enc_release()
     tb.idle(2500)
     tb.cmd("HOLD 0")
-    for _ in range(3):
+    tb.idle(int(tb.rng.integers(20, 100)))
+    snapshot_under_traffic(tb)
+    for _ in range(2):
         tb.idle(int(tb.rng.integers(20, 100)))
         snapshot(tb)
     tb.backpressure(70, 50, 10)
@@ -658,8 +737,97 @@ def t_stat_stall(tb):
         tb.enc_end(60000)
     tb.end(60000)
     snapshot(tb)
-    model_frames(tb)
-    tb.cmd(f"STATMIN 1 {stats.BACKPRESSURE}")
+    model_counts(tb)
+    tb.cmd("STATDONE 7")
+    run_checks(tb, 100)
+
+
+def t_stat_reset_traffic(tb):
+    """Reset under traffic: counts read 0 until a snapshot, then count only later events."""
+    codec_setup(tb)
+    stat_invalidate(tb)
+    stat_begin(tb)
+    tb.backpressure(60, 120, 30)
+    tb.cmd("CWBP 60")
+
+    def run(frames):
+        base = tb.exp_count[0]
+        for p in range(tb.ports):
+            tb.hold(p)
+        mixed_traffic(tb, frames)
+        if tb.build == "trx":
+            tb.enc_hold()
+            encoder_errors(tb)
+            encoder_traffic(tb, frames, entries=range(13))
+            tb.enc_release()
+        for p in range(tb.ports):
+            tb.release(p)
+        tb.cmd(f"WAIT_IDX 0 {base + 6} 40000")
+
+    tb.note("traffic before the reset")
+    run(30)
+    snapshot_under_traffic(tb)
+    tb.idle(int(tb.rng.integers(20, 60)))
+    tb.reset(3)
+    tb.note("every count reads 0 after the reset")
+    tb.cmd("STATALL")
+    tb.read(WIN_MEAN[0], 0)
+    tb.read(WIN_MEAN[1], 0)
+    tb.write(STAT_SNAP, 1)
+    tb.cmd("STATALL")
+
+    tb.note("traffic after the reset")
+    codec_setup(tb)
+    stat_invalidate(tb)
+    tb.backpressure(60, 120, 30)
+    run(20)
+    snapshot_under_traffic(tb)
+    if tb.build == "trx":
+        tb.enc_end()
+    tb.end()
+    snapshot(tb)
+    model_counts(tb)
+    tb.cmd("STATDONE 4")
+    run_checks(tb, 20)
+
+
+def t_stat_meet(tb):
+    """STAT_SNAP, WIN_MEAN reads and the WIN cause's W1C placed on the cycle of a delivery."""
+    tb.open(0)
+    load_rates(tb, 0, "a", ("34",))
+    tb.close()
+    # One egress beat per frame, so the held beat is always a frame's last
+    for s in range(2):
+        tb.entry(s, 0, 0, 0, shorten=16 * tb.z)
+    commit_both(tb)
+    tb.set_ctrl(True)
+    stat_begin(tb)
+    tb.write(WIN_CFG, 0)
+    tb.cmd("HOLD 1")
+    for s in streams(tb):
+        port = s
+        tb.note(f"stream {s}")
+        tb.hold(port)
+        for _ in range(11):
+            tb.frame(port, 0, "awgn", 5.0)
+        tb.release(port)
+        tb.wait_sent(port)
+        for _ in range(2):
+            tb.cmd(f"SNAPEND {s} 5000")
+            tb.cmd("STATALL 1")
+        for delay in (0, 1, 2, 3, WIN_MEAN_LATENCY):
+            tb.cmd(f"WINREAD {s} {delay} 5000")
+        tb.write(IRQ_ENABLE, 1 << (6 + s))
+        tb.cmd(f"IRQMEET {s} 5000")
+        tb.write(IRQ_ENABLE, 0)
+        tb.write(IRQ_STATUS, 0xFF)
+        tb.wait_out(s)
+    tb.cmd("HOLD 0")
+    tb.end()
+    snapshot(tb)
+    model_counts(tb, [k for k in range(stats.COUNTERS) if k != stats.BACKPRESSURE])
+    tb.cmd("STATDONE 3")
+    tb.cmd("WINSUM")
 
 
 # REGISTER TESTS
@@ -712,7 +880,7 @@ def t_regs_all(tb):
     for addr in (CT_WSEL, COMMIT, ING_ABORT, IRQ_STATUS, STAT_SNAP):
         tb.read(addr, 2 if addr == CT_WSEL else 0)
     for s in range(2):
-        for e in (0, 7, 15):
+        for e in range(16):
             for k in range(stats.COUNTERS):
                 tb.read(stat_addr(s, e, k), 0)
 
@@ -754,7 +922,22 @@ def t_regs_all(tb):
     tb.read(stat_addr(0, 0, 0), 0)
     tb.read(GOV_LIM[1], GOV_LIM_RESET)
     tb.cmd("IRQ 0")
+
+    tb.note("accesses whose access phase is the first cycle after reset")
+    tb.write(WIN_CFG, 3 | 9 << 8)
+    reset_access(tb, False, WIN_CFG, 6 | 6 << 8)
+    tb.write(GOV_THR[0], 0)
+    reset_access(tb, True, STAT_SNAP, 1)
+    tb.read(GOV_THR[0], GOV_THR_RESET)
+    tb.cmd("STATALL")
     tb.end()
+
+
+def reset_access(tb, write, addr, data, cycles=3):
+    """Reset with a setup phase in its last cycle, so the access ends in the first cycle after."""
+    tb.cmd(f"RSTA {cycles} {int(write)} {addr:x} {data:x} ffffffff")
+    tb.phase += 1
+    tb.clear_state()
 
 
 def t_stat_reset(tb):
@@ -831,6 +1014,8 @@ TESTS = {
     "stat_window": t_stat_window,
     "stat_stall": t_stat_stall,
     "stat_reset": t_stat_reset,
+    "stat_reset_traffic": t_stat_reset_traffic,
+    "stat_meet": t_stat_meet,
     "regs_all": t_regs_all,
     "hdr_wait": t_hdr_wait,
 }
