@@ -32,10 +32,6 @@ folder, and the bench reads them at time 0.
   iteration, and the cut is itself an error while no governor is built.
   Tests written for a fixed iteration cap write 0 to GOV_THR0 and GOV_THR1
   in their setup, because the governor is on after reset.
-- The statistics monitor counts every cycle with TVALID high and TREADY low
-  on each LLR port and on the encoder input, and adds a frame's cycles at its
-  TLAST or at the abort that closes it. Encoder input stalls count against
-  stream 1 and the entry of the first beat.
 - A watchdog fails the test when the cycle limit is reached, and every wait
   in the script has its own limit.
 - In TRX the encoder source drives the encoder input from its own file of
@@ -44,18 +40,30 @@ folder, and the bench reads them at time 0.
   the model's encoder output for the frame: the transmitted bits under TKEEP,
   TKEEP, TLAST and TUSER ({len_err, stream, entry}). The generator applies the
   length-error rules to the information bits before it encodes them.
-- The statistics monitor keeps its own copy of every counter, and
-  ``btn_model.stats`` gives the same counters and windowed means from the
-  model's expected frames. A port counts
-  the cycles with TVALID high and TREADY low and adds them to the entry of
-  its frame when the frame's TLAST is accepted or an ING_ABORT write closes
-  it. Delivered frames are counted from the egress TUSER (which the
-  scoreboard has checked against the model) and encoded frames from the coded
-  TUSER. At a STAT_SNAP write the monitor copies its counts in the access
-  cycle, after the events of that cycle, and a later check reads every STAT
-  register against that copy. The monitor also keeps the windowed mean of
-  each stream and checks every WIN_MEAN read against the value of the cycle
-  before its access cycle.
+- The statistics monitor keeps its own counts of the current interval and of
+  the whole run since reset, and ``btn_model.stats`` gives the same counters
+  and windowed means from the model's expected frames. A port counts the
+  cycles with TVALID high and TREADY low and adds them to the entry of its
+  frame when the frame's TLAST is accepted or an ING_ABORT write closes it.
+  Encoder input stalls count against stream 1 and the entry of the first
+  beat. Delivered frames are counted from the egress TUSER (which the
+  scoreboard has checked against the model) and encoded frames from the
+  coded TUSER.
+- At a STAT_SNAP write the monitor ends its interval in the access cycle,
+  after the events of that cycle, and restarts the interval's counts from 0.
+  A later check reads every STAT register against the completed interval,
+  and per entry the iteration bins must sum to FRAMES. At the end of a test
+  the run counts are compared with the model's expected frames, and every
+  interval must have been read.
+- The monitor also keeps the windowed mean of each stream. A WIN_MEAN read
+  must show every window whose last frame was delivered at least
+  ``WIN_MEAN_LATENCY`` cycles (``dv/top/tests_codec.py``) before its access
+  cycle, may show a window completed since, and never shows a window
+  completed in its own access cycle.
+- For the rules of requests that meet, the sink takes a held egress beat in
+  one chosen cycle, and an APB access with no wait state is started so that
+  its access cycle falls a chosen number of cycles from that delivery. The
+  bench fails when the access lands elsewhere.
 - Latency is taken per frame from the cycle the last LLR is accepted to the
   cycle the last egress beat is accepted. Throughput is the number of cycles
   TREADY is low between the first and the last TLAST on a port.
@@ -177,25 +185,50 @@ codec_load          Rate 3/4, 240 decoder frames and 480 encoder frames at
                     once. The LLR port must never hold TREADY low after the
                     first frame and the coded output must carry a beat every
                     cycle.
-stat_mixed          Both streams (the encoder in TRX), header and length
-                    errors, egress backpressure with stall bursts, early
-                    termination on then off. Snapshots under traffic and after
-                    it are checked against the monitor, per entry the
-                    iteration bins must sum to FRAMES, and FRAMES of every
-                    entry must match the model's frame count.
+stat_mixed          Both streams (the encoder in TRX), every header and
+                    length error kind on every port and random ones, egress
+                    and coded output backpressure with stall bursts, early
+                    termination on then off. After each half, frames of
+                    random LLRs at full rate with the egress ready make the
+                    governor cut. Snapshots under traffic (each with at least
+                    one frame) and after the run are checked against the
+                    monitor. FRAMES of every entry since reset must match the
+                    model, and the run must hold 200 frames, a parity
+                    failure, a governor cut on every receive stream and
+                    backpressure on every stream.
 stat_window         With the governor steps disabled, windows of 4 and 8
-                    frames, then 1 and 2, then 4,096. WIN_MEAN must match the
-                    model's iteration counts, reads under traffic must match
-                    the monitor, WIN raises the interrupt, and every counter
-                    but BACKPRESSURE must match the model.
+                    frames, then 1 and 2, then 4,096. WIN_MEAN is read
+                    ``WIN_MEAN_LATENCY`` cycles after the last delivery and
+                    must match the model's iteration counts, reads under
+                    traffic must match the monitor, WIN raises the
+                    interrupt, and every counter but BACKPRESSURE must match
+                    the model.
 stat_stall          The egress is held until every port stalls, with a
                     snapshot in the stall and one just after the release.
                     Then one-beat frames (S = 16Z at rates 4/5 and 3/4) with
                     header and length errors are released after a 2,500-cycle
                     stall, with snapshots during the back-to-back delivery.
+                    FRAMES of every entry since reset must match the model.
 stat_reset          Counts after traffic, then a reset: every count reads 0,
                     WIN_CFG is back at its reset value and a snapshot of the
                     new interval reads 0.
+stat_reset_traffic  Mixed traffic with errors and backpressure, a snapshot
+                    under traffic, then a reset with frames in flight and
+                    stall cycles not yet added. Every count and WIN_MEAN read
+                    0, and so does a snapshot taken before new traffic. The
+                    snapshots after new traffic hold only events after the
+                    reset, and FRAMES of every entry must match the model's
+                    frames sent after it.
+stat_meet           One-beat frames held at the egress and taken one at a
+                    time, with windows of one frame, on every receive stream.
+                    A STAT_SNAP write in the cycle a last beat is accepted
+                    (the frame counts in the ending interval), WIN_MEAN read
+                    in that cycle (previous window) and ``WIN_MEAN_LATENCY``
+                    cycles later (new window), and W1C writes of
+                    IRQ_STATUS.WIN one cycle before, in and one cycle after
+                    the cycle the cause arrives. That cycle is found from
+                    o_irq and the delay from a W1C write to o_irq. Every
+                    counter but BACKPRESSURE must match the model.
 init_states         Power-on reset from 200 random initial states (Verilator
                     seeds 1 to 200) in turn, each followed by reads of the
                     reset values. The test stops at the first failing state.
@@ -305,6 +338,10 @@ in a passing run.
 - Streams alternating at the egress, seen as ``egress_streams``.
 - Every core shown parked at least once under load, seen as
   ``cores_seen_parked``.
+- A STAT_SNAP write in the cycle a frame's last beat is accepted
+  (``snapshot_minus_delivery 0``), snapshots with frames delivered in their
+  interval under traffic, and governor cuts counted in GOV_CUT
+  (``stat_run_counter3``).
 
 Running
 -------
