@@ -141,10 +141,12 @@ regs_all            Every register outside the code table: reset value, a
                     random legal value written and read back, out-of-range
                     fields and reserved bits refused with the old value kept,
                     a write with PSTRB 0x7 refused, writes to read-only
-                    registers refused, STAT_SNAP reading 0, STAT counters
-                    reading 0 before the first snapshot, unmapped STAT words.
-                    After a reset, an access in the first cycle and every
-                    register back at its reset value.
+                    registers refused, STAT_SNAP reading 0, the STAT
+                    counters of every entry reading 0 before the first
+                    snapshot, unmapped STAT words. After a reset, an access
+                    in the first cycle and every register back at its reset
+                    value. A WIN_CFG read and a STAT_SNAP write whose access
+                    phase is the first cycle after reset.
 hdr_wait            Pairs of a bad-header frame and a good frame, released one
                     pair at a time with the egress held until a first beat has
                     waited 400 cycles. That beat must be a bad header, and
@@ -384,21 +386,26 @@ meant for separating a reset fault from a later one and is never used in CI.
 Known failures
 --------------
 
-=====================  ========================================================
-Test                   Reason
-=====================  ========================================================
-stat_stall             BACKPRESSURE reads fewer cycles than the testbench sees
-                       with TVALID high and TREADY low, on every LLR port and
-                       on the encoder input. At TRX Z = 16 stream 0 entry 0
-                       reads 2 where 32 stall cycles were seen, and stream 1
-                       entry 0 reads 3 where 6 were seen.
-stat_mixed             A snapshot taken under traffic misses frames delivered
-                       before the STAT_SNAP write (FRAMES of stream 0 entry 3
-                       reads 2 where 3 were delivered, TRX Z = 16).
-stat_window            At RX2 Z = 64 only. WIN_MEAN0 read just after the frame
-                       that completes a window of one frame gives 0x000F0500,
-                       where the model and the monitor have 0x00100800.
-=====================  ========================================================
+No statistics test is a known failure. We ran every statistics test and
+``regs_all`` at Z = 16 on both builds, and ``stat_window``, ``stat_meet``,
+``stat_reset`` and ``regs_all`` on RX2 at Z = 64, and all of them passed.
+
+=====================  ========  ==============================================
+Test                   Build     Figures
+=====================  ========  ==============================================
+stat_mixed             TRX       244 frames and 23 governor cuts over 7
+                                 intervals, all read
+stat_mixed             RX2       366 frames, 56 and 2 governor cuts
+stat_stall             TRX       4,502 and 4,694 backpressure cycles on streams
+                                 0 and 1
+stat_meet              all       The WIN cause arrives 2 cycles after the
+                                 delivery. WIN_MEAN read 1 cycle after it
+                                 shows the new window.
+stat_window            RX2 Z64   Passes with the 8-cycle wait, and also with
+                                 waits of 1, 2 and 4. With no wait, WIN_MEAN0
+                                 reads 0x000F0500 where the model has
+                                 0x00100800.
+=====================  ========  ==============================================
 
 Governor, dispatch policy and parking
 -------------------------------------
