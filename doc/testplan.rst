@@ -195,9 +195,10 @@ stat_mixed          Both streams (the encoder in TRX), every header and
                     governor cut. Snapshots under traffic (each with at least
                     one frame) and after the run are checked against the
                     monitor. FRAMES of every entry since reset must match the
-                    model, and the run must hold 200 frames, a parity
-                    failure, a governor cut on every receive stream and
-                    backpressure on every stream.
+                    model, HDR_DROP and LEN_ERR of both streams must match
+                    the frames sent, and the run must hold 200 frames, a
+                    parity failure, a governor cut on every receive stream
+                    and backpressure on every stream.
 stat_window         With the governor steps disabled, windows of 4 and 8
                     frames, then 1 and 2, then 4,096. WIN_MEAN is read
                     ``WIN_MEAN_LATENCY`` cycles after the last delivery and
@@ -219,8 +220,8 @@ stat_reset_traffic  Mixed traffic with errors and backpressure, a snapshot
                     stall cycles not yet added. Every count and WIN_MEAN read
                     0, and so does a snapshot taken before new traffic. The
                     snapshots after new traffic hold only events after the
-                    reset, and FRAMES of every entry must match the model's
-                    frames sent after it.
+                    reset. FRAMES of every entry, HDR_DROP and LEN_ERR must
+                    match the frames sent after it.
 stat_meet           One-beat frames held at the egress and taken one at a
                     time, with windows of one frame, on every receive stream.
                     A STAT_SNAP write in the cycle a last beat is accepted

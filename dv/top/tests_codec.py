@@ -480,6 +480,34 @@ def model_counts(tb, counters=(stats.FRAMES,)):
                 tb.cmd(f"STATMODEL {s} {e} {k} {counts.read(s, e, k)}")
 
 
+def error_counters(tb):
+    """HDR_DROP and LEN_ERR of both streams against the frames sent since the last reset."""
+    drops = [0, 0]
+    errors = [0, 0]
+    for port in range(tb.ports):
+        for line in tb.src[port]:
+            fields = line.split()
+            if fields[0] == "F" and int(fields[2]) == tb.phase and fields[5] == "0":
+                drops[tb.port_stream(port)] += 1
+    for line in tb.enc:
+        fields = line.split()
+        if fields[0] == "F" and int(fields[2]) == tb.phase and fields[5] == "0":
+            drops[1] += 1
+    for s in range(2):
+        for line in tb.exp[s]:
+            fields = line.split()
+            if fields[0] == "X" and int(fields[2]) == tb.phase:
+                errors[s] += int(fields[3], 16) >> 23 & 1
+    for line in tb.cw:
+        fields = line.split()
+        if int(fields[2]) == tb.phase:
+            errors[1] += int(fields[3], 16) >> 5 & 1
+    for s in range(2):
+        tb.read(HDR_DROP[s], drops[s])
+        tb.read(LEN_ERR[s], errors[s])
+        tb.cmd(f"FIG stream{s}_hdr_drop {drops[s]} len_err {errors[s]}")
+
+
 def error_frames(tb, port, entries=range(13)):
     """One frame of every header and length error on a port."""
     stream = tb.port_stream(port)
@@ -586,6 +614,7 @@ def t_stat_mixed(tb):
     tb.note("snapshot after the run")
     snapshot(tb)
     model_counts(tb)
+    error_counters(tb)
     tb.cmd("STATDONE 6")
     run_checks(tb, 200)
     for s in streams(tb):
@@ -787,6 +816,7 @@ def t_stat_reset_traffic(tb):
     tb.end()
     snapshot(tb)
     model_counts(tb)
+    error_counters(tb)
     tb.cmd("STATDONE 4")
     run_checks(tb, 20)
 
