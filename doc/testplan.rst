@@ -192,7 +192,11 @@ stat_mixed          Both streams (the encoder in TRX), every header and
                     and coded output backpressure with stall bursts, early
                     termination on then off. After each half, frames of
                     random LLRs at full rate with the egress ready make the
-                    governor cut. Snapshots under traffic (each with at least
+                    governor cut. Then, with every core parked, each port
+                    takes 16 frames and the first beat of the next waits for
+                    40 cycles. That frame stops without TLAST and is closed
+                    by ING_ABORT, and the snapshot right after must hold its
+                    stall cycles. Snapshots under traffic (each with at least
                     one frame) and after the run are checked against the
                     monitor. FRAMES of every entry since reset must match the
                     model, HDR_DROP and LEN_ERR of both streams must match
@@ -394,9 +398,9 @@ No statistics test is a known failure. We ran every statistics test and
 =====================  ========  ==============================================
 Test                   Build     Figures
 =====================  ========  ==============================================
-stat_mixed             TRX       244 frames and 23 governor cuts over 7
+stat_mixed             TRX       263 frames and 23 governor cuts over 9
                                  intervals, all read
-stat_mixed             RX2       366 frames, 56 and 2 governor cuts
+stat_mixed             RX2       400 frames, 56 and 2 governor cuts
 stat_stall             TRX       4,502 and 4,694 backpressure cycles on streams
                                  0 and 1
 stat_meet              all       The WIN cause arrives 2 cycles after the

@@ -2,8 +2,8 @@ from gen_top import (COMMIT, COMMIT_STS, CT_WSEL, CTRL, DISP_WEIGHT, GOV_LIM, GO
                      GOV_STS, GOV_THR, GOV_THR_RESET, HDR_DROP, ID, ING_ABORT, IRQ_ENABLE,
                      IRQ_STATUS, LEN_ERR, MCS_ACTIVE, MCS_SHADOW, RSV_CORE, RSV_LBUF, RSV_ROB,
                      STAT_SNAP, WIN_CFG, WIN_MEAN, codes, stat_addr, stats)
-from top_tests import (CORE_PARK, CORE_STS, LBUF_OCC, ROB_OCC, commit_all, id_value, load_rates,
-                       rate_entries, streams, traffic)
+from top_tests import (CORE_PARK, CORE_STS, LBUF_OCC, ROB_OCC, all_cores, commit_all, id_value,
+                       load_rates, rate_entries, streams, traffic)
 
 ROB_DEPTH = 72
 SLOTS = 4
@@ -552,6 +552,41 @@ def overload(tb, frames):
             tb.frame(port, int(tb.rng.integers(0, 4)), "random")
 
 
+def aborts(tb):
+    """On every port in turn, a frame whose first beat waited is closed by ING_ABORT.
+
+    With every core parked the buffer takes 16 frames, so the next first beat
+    waits. The snapshot right after the abort must hold its stall cycles.
+    """
+    for p in range(tb.ports):
+        tb.note(f"frame closed by ING_ABORT after its first beat waited, port {p}")
+        tb.write(CORE_PARK, all_cores(tb))
+        tb.hold(p)
+        for _ in range(16):
+            tb.frame(p, 0, "awgn", 4.0)
+        tb.frame(p, int(tb.rng.integers(0, 4)), "awgn", 4.0, error="abort")
+        tb.release(p)
+        tb.cmd(f"WAIT_SRC {p} {tb.frame_count[p] - 1} 20000")
+        tb.cmd(f"WAIT_STALL {p} 200")
+        tb.idle(40)
+        tb.write(CORE_PARK, 0)
+        tb.wait_sent(p)
+        tb.idle(20)
+        tb.write(ING_ABORT, 1 << tb.port_stream(p))
+        snapshot(tb)
+        tb.cmd(f"STATMIN 40 {stats.BACKPRESSURE}")
+    if tb.build == "trx":
+        tb.note("encoder frame closed by ING_ABORT")
+        tb.enc_hold()
+        tb.enc_frame(12)
+        tb.enc_frame(int(tb.rng.integers(0, 4)), error="abort")
+        tb.enc_release()
+        tb.enc_wait_sent()
+        tb.idle(20)
+        tb.write(ING_ABORT, 2)
+        snapshot(tb)
+
+
 def stat_invalidate(tb):
     for s in range(2):
         for e in (13, 14, 15):
@@ -608,6 +643,7 @@ def t_stat_mixed(tb):
         tb.cmd(f"WAIT_IDX 0 {base + 20} 40000")
         snapshot_under_traffic(tb)
         drain(tb, 60000)
+    aborts(tb)
     if tb.build == "trx":
         tb.enc_end()
     tb.end()
