@@ -458,7 +458,7 @@ def t_codec_load(tb, frames=240):
 
 # Cycles from the acceptance of the last egress beat of a window to WIN_MEAN and
 # IRQ_STATUS.WIN showing that window
-WIN_MEAN_LATENCY = 8
+WIN_MEAN_LATENCY = 3
 LENGTH_ERRORS = ("early", "late", "keep_mid", "keep_last", "keep_extra")
 
 

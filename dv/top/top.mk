@@ -23,10 +23,11 @@ TOPTB_Z16_TESTS := regs rates rates_noet rates_gaps hdr_err len_err abort reset 
 TOPTB_RX2_ONLY := egress_alt egress_alt_stagger
 TOPTB_Z64_TESTS := regs rates len_err commit_wait throughput reset_first init_states
 # Encoder, statistics and register tests, the encoder ones in TRX only
-TOPTB_CODEC_TESTS := regs_all stat_mixed stat_window stat_stall stat_reset hdr_wait
+TOPTB_CODEC_TESTS := regs_all stat_mixed stat_window stat_stall stat_reset stat_reset_traffic \
+  stat_meet hdr_wait
 TOPTB_TRX_ONLY := enc_rates enc_hdr enc_len enc_abort enc_bp enc_commit enc_wsel enc_reset \
   enc_tput codec_load
-TOPTB_CODEC64_TESTS := regs_all stat_window
+TOPTB_CODEC64_TESTS := regs_all stat_window stat_meet
 TOPTB_TRX64_ONLY := enc_rates enc_len
 TOPTB_TRX16_TESTS ?= $(filter-out $(TOPTB_TRX16_FAIL),$(TOPTB_Z16_TESTS) $(TOPTB_CODEC_TESTS) \
   $(TOPTB_TRX_ONLY))
@@ -36,18 +37,12 @@ TOPTB_TRX64_TESTS ?= $(filter-out $(TOPTB_TRX64_FAIL),$(TOPTB_Z64_TESTS) $(TOPTB
   $(TOPTB_TRX64_ONLY))
 TOPTB_RX264_TESTS ?= $(filter-out $(TOPTB_RX264_FAIL),$(TOPTB_Z64_TESTS) $(TOPTB_RX2_ONLY) \
   $(TOPTB_CODEC64_TESTS))
-# Known failures and their reasons:
-# stat_stall: BACKPRESSURE reads fewer stall cycles than TVALID high with TREADY low on every
-#   port and on the encoder input (stream 0 entry 0 reads 2 where 32 were seen, TRX Z = 16)
-# stat_mixed: a snapshot under traffic misses frames delivered before the STAT_SNAP write
-#   (FRAMES 2 where 3 were delivered, TRX Z = 16)
-# stat_window (RX2 Z = 64): WIN_MEAN0 read just after the frame that completes a window of
-#   one frame gives 0x000F0500 where the model has 0x00100800
-TOPTB_CODEC_FAIL := stat_stall stat_mixed
+# Known failures, each with its reason (none at present)
+TOPTB_CODEC_FAIL :=
 TOPTB_TRX16_FAIL ?= $(TOPTB_CODEC_FAIL)
 TOPTB_RX216_FAIL ?= $(TOPTB_CODEC_FAIL)
 TOPTB_TRX64_FAIL ?=
-TOPTB_RX264_FAIL ?= stat_window
+TOPTB_RX264_FAIL ?=
 
 # Longer variants, run outside CI
 TOPTB_LONG_TESTS ?= throughput_long enc_tput_long
