@@ -3,6 +3,8 @@ rob
 disp
 ctab
 core
+stat
+lbuf
 
 [options]
 mode cover
@@ -10,9 +12,12 @@ rob: depth 24
 disp: depth 12
 ctab: depth 12
 core: depth 40
+stat: depth 12
+lbuf: depth 24
 
 [engines]
-smtbmc yices
+~lbuf: smtbmc yices
+lbuf: smtbmc bitwuzla
 
 [script]
 rob: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_ram_1r1w.sv btn_rob_free.sv btn_rob_out.sv btn_rob_unload.sv btn_rob.sv btn_rob_formal.sv --top btn_rob_formal -GBUILD=1 -GDEPTH=3
@@ -26,6 +31,10 @@ core: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_core_pkg.sv btn_ram
 core: prep -top btn_core_formal
 core: cutpoint btn_core_formal/u_core.p4_flip btn_core_formal/u_core.p4_fail_r
 core: prep -top btn_core_formal
+stat: read_slang -D SYNTHESIS -D FORMAL_COVER btn_ram_1r1w.sv btn_stat_rmw.sv btn_stat_formal.sv --top btn_stat_formal
+stat: prep -top btn_stat_formal
+lbuf: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_ram_1r1w.sv btn_lbuf_fifo.sv btn_lbuf.sv btn_lbuf_formal.sv --top btn_lbuf_formal -GBUILD=1
+lbuf: prep -top btn_lbuf_formal
 
 [files]
 ../../rtl/btn_pkg.sv
@@ -45,7 +54,12 @@ core: prep -top btn_core_formal
 ../../rtl/btn_core_app.sv
 ../../rtl/btn_core_unload.sv
 ../../rtl/btn_core.sv
+../../rtl/btn_stat_rmw.sv
+../../rtl/btn_lbuf_fifo.sv
+../../rtl/btn_lbuf.sv
 btn_rob_formal.sv
 btn_disp_formal.sv
 btn_ctab_formal.sv
 btn_core_formal.sv
+btn_stat_formal.sv
+btn_lbuf_formal.sv
