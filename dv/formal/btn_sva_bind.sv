@@ -52,3 +52,51 @@ bind btn_core btn_core_sva #(
     .i_load_frame(i_load_frame),
     .i_state(state_r)
 );
+
+bind btn_stat_rmw btn_stat_sva #(
+    .COUNTERS(COUNTERS),
+    .INC_W(INC_W),
+    .DEPTH(DEPTH)
+) u_stat_sva (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_live(i_live),
+    .i_snapshot(i_snapshot),
+    .i_valid(i_valid),
+    .i_bank(i_bank),
+    .i_addr(i_addr),
+    .i_inc(i_inc),
+    .i_rd_en(i_rd_en),
+    .i_rd_addr(i_rd_addr),
+    .i_rd_data(o_rd_data),
+    .i_b_valid(b_valid_r),
+    .i_b_bank(b_bank_r),
+    .i_b_addr(b_addr_r),
+    .i_b_inc(b_inc_r),
+    .i_b_old(b_old)
+);
+
+bind btn_lbuf btn_lbuf_sva #(
+    .NUM_PORTS(NUM_PORTS),
+    .SLOTS(SLOTS)
+) u_lbuf_sva (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_alloc_valid(o_alloc_valid),
+    .i_alloc_slot(o_alloc_slot),
+    .i_alloc_take(i_alloc_take),
+    .i_alloc_stream(i_alloc_stream),
+    .i_wr_valid(i_wr_valid),
+    .i_wr_ready(o_wr_ready),
+    .i_wr_slot(i_wr_slot),
+    .i_wr_word(i_wr_word),
+    .i_wr_last(i_wr_last),
+    .i_wr_desc(i_wr_desc),
+    .i_head_valid(o_head_valid),
+    .i_head_slot(o_head_slot),
+    .i_head_desc(o_head_desc),
+    .i_head_pop(i_head_pop),
+    .i_free(i_free),
+    .i_free_slot(i_free_slot),
+    .i_occupancy(o_occupancy)
+);
