@@ -98,7 +98,7 @@ module btn_lbuf_sva
 
   // ASSERTIONS
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    a_offer_free :
+    a_offer_unowned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alloc_valid[port] |-> life_r[i_alloc_slot[port]] == LIFE_FREE);
 
@@ -128,7 +128,7 @@ module btn_lbuf_sva
         && (seq_r[i_head_slot[stream]] == pop_seq_r[stream])
         && (i_head_desc[stream] == desc_r[i_head_slot[stream]]));
 
-    a_occupancy :
+    a_held_slots :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_occupancy[stream] == held[stream]);
   end
 
