@@ -256,9 +256,27 @@ module btn_lbuf_formal
     end
   end
 
+  // WRITE WAITS
+  logic [NUM_PORTS-1:0] waited_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      waited_r <= '0;
+    end else begin
+      waited_r <= i_wr_valid & ~wr_ready;
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (i_rst_n) begin
+      // a write that waits is granted in the next cycle
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (waited_r[port]) begin
+          assert (wr_ready[port]);
+        end
+      end
+
       // a slot is offered only while no frame owns it, and never to both ports
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (alloc_valid[port]) begin

@@ -102,6 +102,10 @@ module btn_lbuf_sva
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alloc_valid[port] |-> life_r[i_alloc_slot[port]] == LIFE_FREE);
 
+    a_write_progress :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_valid[port] && !i_wr_ready[port] |=> i_wr_ready[port]);
+
     a_write_oldest :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_valid[port] |-> (life_r[i_wr_slot[port]] == LIFE_TAKEN)
