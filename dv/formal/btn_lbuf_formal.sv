@@ -345,6 +345,7 @@ module btn_lbuf_formal
       cover (i_head_pop[NUM_STREAMS-1] && (NUM_PORTS == 2));
       cover (held[0] + held[1] == OCC_W'(SLOTS));
       cover (i_alloc_take[0] && (take_seq_r[0] == SEQ_W'(SLOTS)));
+      cover (waited_r[NUM_PORTS-1] && (NUM_PORTS == 2));
     end
   end
 `endif
