@@ -24,7 +24,7 @@ rob: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_ram_1r1w.sv btn_rob_
 rob: prep -top btn_rob_formal
 disp: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_disp.sv btn_disp_formal.sv --top btn_disp_formal -GBUILD=1
 disp: prep -top btn_disp_formal
-ctab: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_ram_1r1w.sv btn_ram_1p.sv btn_ctab_bank.sv btn_ctab_commit.sv btn_ctab.sv btn_ctab_formal.sv --top btn_ctab_formal
+ctab: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_macro_1p_model.sv fakeram7_64x256.sv btn_ram_1r1w.sv btn_ram_1p.sv btn_ctab_bank.sv btn_ctab_commit.sv btn_ctab.sv btn_ctab_formal.sv --top btn_ctab_formal
 ctab: prep -top btn_ctab_formal
 ctab: cutpoint btn_ctab_formal/u_ctab.mask_r
 core: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_core_pkg.sv btn_ram_1p.sv btn_cnu.sv btn_core_map.sv btn_core_app.sv btn_core_unload.sv btn_core.sv btn_core_formal.sv --top btn_core_formal
@@ -39,6 +39,8 @@ lbuf: prep -top btn_lbuf_formal
 [files]
 ../../rtl/btn_pkg.sv
 ../../rtl/btn_core_pkg.sv
+../../rtl/macros/btn_macro_1p_model.sv
+../../rtl/macros/fakeram7_64x256.sv
 ../../rtl/btn_ram_1r1w.sv
 ../../rtl/btn_ram_1p.sv
 ../../rtl/btn_rob_free.sv
