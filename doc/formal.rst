@@ -2,7 +2,8 @@ Formal proofs
 =============
 
 The proofs run at the proof size (Z = 4, two cores of two slots, two codes
-per bank). A proof of the whole top does not converge under k-induction, so
+per bank), and the statistics and buffer proofs at the small sizes listed
+under parts left out. A proof of the whole top does not converge under k-induction, so
 each property is proven on the smallest unit that owns it. The unit is
 instantiated from ``rtl/`` unchanged inside a wrapper under ``dv/formal/``,
 and the wrapper drives its inputs from a free environment. The environment
@@ -44,6 +45,14 @@ Order per stream
 Frames of a stream leave in the order of their header acceptance, and none is
 lost or duplicated.
 
+- ``lbuf`` (``btn_lbuf``). The wrapper numbers the frames of each stream at
+  the slot take and keeps a record of every slot (free, taken, queued,
+  popped). The head of a stream's arrival FIFO must be valid exactly while a
+  complete frame of the stream waits, and it must carry the oldest such frame
+  with its slot and the descriptor written with its last word. The ingress
+  ports take only offered slots and write the five words of their frames in
+  take order. The dispatcher pops only valid heads and frees only popped
+  slots, one cycle or more after the pop.
 - ``disp`` (``btn_disp``). The wrapper numbers the frames of each stream's
   arrival FIFO head in pop order and sends the number in the MCS entry field
   of the descriptor. Every ROB allocation must carry the next number of its
@@ -82,6 +91,38 @@ bank it took at header acceptance.
   by one cycle and names the bank the frame was allocated with, and no
   release happens otherwise.
 
+Slot ownership
+~~~~~~~~~~~~~~
+
+``lbuf`` proves that a slot is offered to a port only while no frame holds
+it, from its free to its next take, and that the two RX2 ports are never
+offered the same slot. The occupancy of each stream must equal the number of
+slots its frames hold. The reserves and the first-beat wait flags are free
+inputs, so the result holds for any reserve setting.
+
+Counter updates
+~~~~~~~~~~~~~~~
+
+``stat`` (``btn_stat_rmw``) proves that no counter update is lost or counted
+twice. The wrapper picks one entry, a free input held after reset, and keeps
+a shadow count per bank of every increment offered to it. An update that a
+snapshot drops on its way to the bank being cleared does not count, and the
+snapshot clears the shadow count of that bank. The properties are:
+
+- Whenever neither stage B nor stage C holds an update of the entry, the
+  stored word (0 while its stale flag is set) equals the shadow count.
+- Every update in stage B adds its increment to the count of all earlier
+  updates of its bank and entry, which covers the forwarding from stages C
+  and D.
+- A register read of the entry returns the shadow count of the frozen bank.
+
+Updates may come every cycle, to any entry and either bank, and back to back
+on the same entry. Snapshots are at least two cycles apart, and a read waits
+until the frozen bank has drained and never meets a snapshot or an update of
+the frozen bank, as the unit requires. ``btn_stat`` gives each stream its own
+units for frame counts and backpressure sums, so one update per cycle and unit
+is the highest event rate of both streams together.
+
 Completion bound
 ~~~~~~~~~~~~~~~~
 
@@ -105,25 +146,41 @@ Results
 -------
 
 Every proof is unbounded. The dispatcher proofs use abc pdr, and the others
-use k-induction with yices, where the depth is the induction length.
-Runtimes are from one run of ``make formal`` (113 s in all) on the shared
-8-core machine with a load average near 18. An earlier run of the same
-proofs under heavier load, before the occupancy checks were added to
-``rob``, took 270 s in all and up to 107 s for one ROB run.
+use k-induction, where the depth is the induction length. K-induction runs
+with Yices except in the LLR buffer proofs. Their induction step took over
+eight minutes in Yices and about ten seconds in Bitwuzla, so they use
+Bitwuzla.
+Runtimes are from one run of ``make formal`` (217 s in all) on the shared
+8-core machine with a load average near 13, while a Verilator build ran
+beside it. An earlier run of the first six proofs at a load average near
+18 took 113 s in all.
 
-============  =========  =====  ===========  =====  ======  ========
-Run           Unit       Build  Engine       Depth  Result  Runtime
-============  =========  =====  ===========  =====  ======  ========
-rob_trx       btn_rob    TRX    k-induction  12     pass    10 s
-rob_rx2       btn_rob    RX2    k-induction  12     pass    49 s
-disp_trx      btn_disp   TRX    pdr          --     pass    2 s
-disp_rx2      btn_disp   RX2    pdr          --     pass    2 s
-ctab          btn_ctab   both   k-induction  2      pass    12 s
-core          btn_core   both   k-induction  6      pass    30 s
-============  =========  =====  ===========  =====  ======  ========
+============  ============  =====  ======================  =====  ======  ========
+Run           Unit          Build  Engine                  Depth  Result  Runtime
+============  ============  =====  ======================  =====  ======  ========
+rob_trx       btn_rob       TRX    k-induction, Yices      12     pass    21 s
+rob_rx2       btn_rob       RX2    k-induction, Yices      12     pass    80 s
+disp_trx      btn_disp      TRX    pdr                     --     pass    3 s
+disp_rx2      btn_disp      RX2    pdr                     --     pass    5 s
+ctab          btn_ctab      both   k-induction, Yices      2      pass    22 s
+core          btn_core      both   k-induction, Yices      6      pass    31 s
+stat          btn_stat_rmw  both   k-induction, Yices      4      pass    12 s
+lbuf_trx      btn_lbuf      TRX    k-induction, Bitwuzla   2      pass    7 s
+lbuf_rx2      btn_lbuf      RX2    k-induction, Bitwuzla   2      pass    20 s
+============  ============  =====  ======================  =====  ======  ========
+
+We checked that the new wrappers can fail. Each was run in bounded mode
+on a copy of the RTL outside the repository with one planted fault, and
+each run failed:
+
+- ``stat`` (8 steps) without forwarding from stage C, and again without
+  forwarding from stage D.
+- ``lbuf`` (16 steps, RX2) with an arrival FIFO whose read pointer never
+  advances, with a taken slot left free, and with a lone free slot offered
+  to both ports.
 
 Every cover statement was reached in one run of ``make formal-cover``
-(58 s in all, same machine). The table gives the cycle of the first trace
+(105 s in all, same machine and load). The table gives the cycle of the first trace
 that reaches each one.
 
 ==========  =============================================  =====
@@ -139,6 +196,15 @@ cover_ctab  Encoder release of a bank's last reference     6
 cover_ctab  Shift write to bank 0                          9
 cover_core  Slot 0 in its third iteration                  37
 cover_core  Unload start of a frame with max_iter 3        21
+cover_stat  Update of the ending interval in stage B       2
+            after a snapshot
+cover_stat  Watched entry in stages B, C and D at once     4
+cover_stat  Read of the watched entry, nonzero count       5
+cover_lbuf  Every slot held                                3
+cover_lbuf  RX2 write that waits for the other port        3
+cover_lbuf  Head pop of stream 1 (RX2)                     7
+cover_lbuf  Fifth take of stream 0, on a freed slot        9
+cover_lbuf  Third head pop of stream 0                     17
 ==========  =============================================  =====
 
 Helper invariants are assertions in the same wrappers, so they are proven
@@ -148,7 +214,11 @@ lists and the words on their way to the egress in terms of that record. A
 chosen frame with no beat read keeps the link to the next frame of its
 stream, and the stream's tail stays valid, so a put-back leaves a sound list.
 The core proof counts the layers issued per slot since load end and ties them
-to the slot's iteration and layer counters.
+to the slot's iteration and layer counters. The statistics proof ties the
+sum in stage C and the word written from stage D to the shadow count. The
+buffer proof states the FIFO count, pointers and entries, the free flags and
+the slot streams in terms of the slot record, and keeps the numbers of the
+taken and of the queued frames of a stream in a row and distinct.
 
 Parts left out
 --------------
@@ -163,11 +233,19 @@ Parts left out
   allocation, which holds because only the dispatcher takes entries. The
   ROB tag and held counts are otherwise free, and the stream wait output is
   not checked.
-- The ingress and the LLR buffer are not proven. That a frame enters its
-  stream's arrival FIFO in header acceptance order, and that the FIFO head
-  holds until popped, is assumed by ``disp`` and checked only by the
-  simulation twins. So is the ingress rule that a header takes the bank of
-  a valid entry of its stream's active map, which ``ctab`` assumes.
+- The ingress is not proven. ``lbuf`` assumes that a port writes the words
+  of its frames in take order, and ``ctab`` assumes that a header takes the
+  bank of a valid entry of its stream's active map. Both rules are checked
+  only by the simulation twins.
+- ``lbuf`` runs with 4 slots instead of 16. The wrapper follows the FIFO
+  pointers by overflow, so the slot count must be a power of two. LLR data
+  and load reads are not checked, and the write request is not assumed to
+  hold while it waits.
+- ``stat`` runs with 2 counters of 3-bit increments and 4 entries. The counter
+  width stays at 32 bits, because it is not a parameter of the unit. The
+  live bank toggles at every snapshot, as in ``btn_stat``. The event capture
+  of ``btn_stat`` (the registered frame events, the backpressure flops and
+  their flush, and the read selection) is not proven.
 - ``ctab`` assumes that the register block holds a code-table request until
   its acknowledge, runs one APB access at a time and rejects a shadow write
   while the stream's commit is pending. Only the VALID and BANK fields of the
@@ -222,4 +300,22 @@ a_commit_at_boundary  btn_ctab        A commit lands exactly when pending at
 a_commit_copy         btn_ctab        The landing copies the shadow map
 a_completion_bound    btn_core        A running slot is done within
                                       4 x M x max_iter + 8 cycles
+a_update_sum          btn_stat_rmw    Every update in stage B adds its
+                                      increment to the count of all earlier
+                                      updates of its bank and entry
+a_read_count          btn_stat_rmw    A read of the frozen bank returns the
+                                      count of its entry
+a_offer_unowned       btn_lbuf        A slot is offered only while no frame
+                                      holds it
+a_offer_distinct      btn_lbuf        The two RX2 ports are never offered the
+                                      same slot
+a_write_oldest        btn_lbuf        A port writes the next word of its
+                                      oldest incomplete frame
+a_head_complete       btn_lbuf        A head is valid exactly while a complete
+                                      frame of its stream waits
+a_head_order          btn_lbuf        A head is the oldest complete frame of
+                                      its stream, with its last descriptor
+a_held_slots          btn_lbuf        The occupancy of each stream equals the
+                                      slots its frames hold
+a_free_popped         btn_lbuf        Only a popped slot is freed
 ====================  ==============  =========================================
