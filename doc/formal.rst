@@ -100,6 +100,12 @@ offered the same slot. The occupancy of each stream must equal the number of
 slots its frames hold. The reserves and the first-beat wait flags are free
 inputs, so the result holds for any reserve setting.
 
+Buffer write wait
+~~~~~~~~~~~~~~~~~
+
+``lbuf`` proves that an RX2 port whose word write waits for the other port is
+granted in the next cycle, so a write waits at most one cycle.
+
 Counter updates
 ~~~~~~~~~~~~~~~
 
@@ -267,18 +273,30 @@ test. ``btn_ctab_sva`` counts the encoder releases as well as the ROB
 releases, because in TRX builds the encoder holds a bank reference for each
 of its frames.
 
-We ran ``rates`` and ``commit_switch`` on ``trx_z16_c2``, and ``rates``,
-``commit_switch`` and ``egress_alt`` on ``rx2_z16_c2``. No twin fired in any
-of them, but only two tests passed, because two checks of the testbench
-itself predate the encoder and the governor:
+``a_write_oldest`` and ``a_free_popped`` check in simulation the rules that
+the ``lbuf`` proof assumes of the ingress and of the dispatcher.
 
-- On ``trx_z16_c2`` both tests fail from cycle 4 on the testbench check
-  that the encoder port stays idle, and stop after 20 errors. With that check removed from a copy of the
-  testbench outside the repository, ``commit_switch`` passed and ``rates``
-  ran to its end.
-- ``rates`` on both builds reports frames cut by the governor as errors,
-  because the test does not declare the governor present.
-- ``commit_switch`` and ``egress_alt`` on ``rx2_z16_c2`` passed.
+We ran ``rates``, ``stat_window`` and ``regs`` on ``trx_z16`` and ``rx2_z16``
+with every twin bound. All six tests passed and no twin fired. To measure
+the cost of the statistics and buffer twins, the same tests ran again on
+builds without them, twice each, and the table gives the lower simulator
+CPU time of the two runs. The largest difference is 0.18 s, in favour of
+the build with the twins, so their cost is below what these runs resolve.
+
+=========  ===========  ===============  ============
+Config     Test         Without (CPU s)  With (CPU s)
+=========  ===========  ===============  ============
+trx_z16    rates        1.82             1.74
+trx_z16    stat_window  3.96             3.95
+trx_z16    regs         2.38             2.45
+rx2_z16    rates        1.70             1.52
+rx2_z16    stat_window  3.55             3.60
+rx2_z16    regs         2.35             2.31
+=========  ===========  ===============  ============
+
+``a_update_sum`` was also run outside the repository on a copy of
+``btn_stat_rmw`` without forwarding from stage D, driven by a random source
+with updates on two entries. It fired within the first 40 cycles.
 
 ====================  ==============  =========================================
 Assertion             Bound into      Check
@@ -309,6 +327,8 @@ a_offer_unowned       btn_lbuf        A slot is offered only while no frame
                                       holds it
 a_offer_distinct      btn_lbuf        The two RX2 ports are never offered the
                                       same slot
+a_write_progress      btn_lbuf        A write that waits is granted in the
+                                      next cycle
 a_write_oldest        btn_lbuf        A port writes the next word of its
                                       oldest incomplete frame
 a_head_complete       btn_lbuf        A head is valid exactly while a complete
