@@ -31,7 +31,6 @@ module btn_lbuf_formal
 );
 
   localparam int SEQ_W = 4;
-  localparam int WORD_W = COLS_PER_WORD * Z * LLR_W;
   localparam int DESC_W = $bits(frame_desc_t);
 
   localparam logic [1:0] LIFE_FREE = 2'd0;
