@@ -3,8 +3,8 @@ Formal proofs
 
 The proofs run at the proof size (Z = 4, two cores of two slots, two codes
 per bank), and the statistics and buffer proofs at the small sizes listed
-under parts left out. A proof of the whole top does not converge under k-induction, so
-each property is proven on the smallest unit that owns it. The unit is
+under parts left out. A proof of the whole top does not converge under
+k-induction, so each property is proven on the smallest unit that owns it. The unit is
 instantiated from ``rtl/`` unchanged inside a wrapper under ``dv/formal/``,
 and the wrapper drives its inputs from a free environment. The environment
 obeys the interfaces of ``doc/interface.rst`` and ``doc/architecture.rst``,
@@ -13,9 +13,9 @@ and every rule it relies on is written as an ``assume`` in the wrapper.
 Yosys reads SystemVerilog through ``read_slang`` and accepts only immediate
 assertions for proofs, so the wrappers check every property as an immediate
 assertion over their own record of the traffic. The same properties are
-written again as concurrent SVA in ``btn_top_sva``, ``btn_ctab_sva`` and
-``btn_core_sva``, which ``btn_sva_bind.sv`` binds into every top-level
-testbench build.
+written again as concurrent SVA in ``btn_top_sva``, ``btn_ctab_sva``,
+``btn_core_sva``, ``btn_stat_sva`` and ``btn_lbuf_sva``, which
+``btn_sva_bind.sv`` binds into every top-level testbench build.
 
 Running
 -------
@@ -23,8 +23,7 @@ Running
 ``make formal`` runs every proof and fails when any of them fails, ends
 undecided or takes longer than ``FORMAL_TIMEOUT`` (600 s each). Results go to
 ``BUILD_DIR/formal/<run>``. A single proof runs as ``make formal-<run>``, for
-example ``make formal-rob_rx2``. The target is outside ``make ci`` until
-every unit runs at the top level.
+example ``make formal-rob_rx2``. ``make ci`` runs the target.
 
 ``make formal-cover`` runs the wrappers in bounded cover mode with
 ``FORMAL_COVER`` defined, and fails when any cover statement is not reached.
@@ -34,7 +33,7 @@ proof cannot pass by constraining it away. It is not part of ``make formal``.
 Properties
 ----------
 
-We prove the four properties below. Each is split over the units that
+We prove the properties below. Each is split over the units that
 together carry it, and the parts chain by assume-guarantee: what one proof
 assumes of its neighbour is proven as an assertion on that neighbour, or is
 listed under the parts left out.
@@ -156,6 +155,7 @@ use k-induction, where the depth is the induction length. K-induction runs
 with Yices except in the LLR buffer proofs. Their induction step took over
 eight minutes in Yices and about ten seconds in Bitwuzla, so they use
 Bitwuzla.
+
 Runtimes are from one run of ``make formal`` (217 s in all) on the shared
 8-core machine with a load average near 13, while a Verilator build ran
 beside it. An earlier run of the first six proofs at a load average near
@@ -175,9 +175,9 @@ lbuf_trx      btn_lbuf      TRX    k-induction, Bitwuzla   2      pass    7 s
 lbuf_rx2      btn_lbuf      RX2    k-induction, Bitwuzla   2      pass    20 s
 ============  ============  =====  ======================  =====  ======  ========
 
-We checked that the new wrappers can fail. Each was run in bounded mode
-on a copy of the RTL outside the repository with one planted fault, and
-each run failed:
+We checked that the statistics and buffer wrappers can fail. Each was run
+in bounded mode on a copy of the RTL outside the repository with one planted
+fault, and each run failed:
 
 - ``stat`` (8 steps) without forwarding from stage C, and again without
   forwarding from stage D.
@@ -186,8 +186,8 @@ each run failed:
   to both ports.
 
 Every cover statement was reached in one run of ``make formal-cover``
-(105 s in all, same machine and load). The table gives the cycle of the first trace
-that reaches each one.
+(105 s in all, same machine and load). The table gives the cycle of the
+first trace that reaches each one.
 
 ==========  =============================================  =====
 Run         Cover                                          Cycle
