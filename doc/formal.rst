@@ -4,9 +4,9 @@ Formal proofs
 The proofs run at the proof size (Z = 4, two cores of two slots, two codes
 per bank), and the statistics and buffer proofs at the small sizes listed
 under parts left out. A proof of the whole top does not converge under
-k-induction, so each property is proven on the smallest unit that owns it. The unit is
-instantiated from ``rtl/`` unchanged inside a wrapper under ``dv/formal/``,
-and the wrapper drives its inputs from a free environment. The environment
+k-induction, so each property is proven on the smallest unit that owns it.
+The unit is instantiated from ``rtl/`` unchanged inside a wrapper under
+``dv/formal/``, and the wrapper drives its inputs from a free environment. The environment
 obeys the interfaces of ``doc/interface.rst`` and ``doc/architecture.rst``,
 and every rule it relies on is written as an ``assume`` in the wrapper.
 
