@@ -277,7 +277,9 @@ of its frames.
 the ``lbuf`` proof assumes of the ingress and of the dispatcher.
 
 We ran ``rates``, ``stat_window`` and ``regs`` on ``trx_z16`` and ``rx2_z16``
-with every twin bound. All six tests passed and no twin fired. To measure
+with every twin bound. All six tests passed and no twin fired. The whole
+passing lists of both builds at Z = 16, scheduling tests included, then ran
+on the same binaries, and all 94 tests passed. To measure
 the cost of the statistics and buffer twins, the same tests ran again on
 builds without them, twice each, and the table gives the lower simulator
 CPU time of the two runs. The largest difference is 0.18 s, in favour of
@@ -293,6 +295,12 @@ rx2_z16    rates        1.70             1.52
 rx2_z16    stat_window  3.55             3.60
 rx2_z16    regs         2.35             2.31
 =========  ===========  ===============  ============
+
+The known failures ``stat_stall`` and ``stat_mixed`` still report the same
+kind of counter errors on both builds, and neither statistics twin fires in
+them. The update units therefore count exactly the updates they are offered,
+and the missing counts are lost before the units or in the testbench
+expectation.
 
 ``a_update_sum`` was also run outside the repository on a copy of
 ``btn_stat_rmw`` without forwarding from stage D, driven by a random source
