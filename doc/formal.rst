@@ -298,9 +298,9 @@ rx2_z16    regs         2.35             2.31
 
 The known failures ``stat_stall`` and ``stat_mixed`` still report the same
 kind of counter errors on both builds, and neither statistics twin fires in
-them. The update units therefore count exactly the updates they are offered,
-and the missing counts are lost before the units or in the testbench
-expectation.
+them. The update units therefore count exactly the updates they are offered
+and return those counts, so the difference arises outside the units or in
+the testbench expectation.
 
 ``a_update_sum`` was also run outside the repository on a copy of
 ``btn_stat_rmw`` without forwarding from stage D, driven by a random source
