@@ -156,23 +156,22 @@ with Yices except in the LLR buffer proofs. Their induction step took over
 eight minutes in Yices and about ten seconds in Bitwuzla, so they use
 Bitwuzla.
 
-Runtimes are from one run of ``make formal`` (217 s in all) on the shared
-8-core machine with a load average near 13, while a Verilator build ran
-beside it. An earlier run of the first six proofs at a load average near
-18 took 113 s in all.
+Runtimes are from one run of ``make formal`` (127 s in all) on the shared
+8-core machine with a load average near 10. A run of the same proofs at a
+load average near 13, with a Verilator build beside it, took 217 s in all.
 
 ============  ============  =====  ======================  =====  ======  ========
 Run           Unit          Build  Engine                  Depth  Result  Runtime
 ============  ============  =====  ======================  =====  ======  ========
-rob_trx       btn_rob       TRX    k-induction, Yices      12     pass    21 s
-rob_rx2       btn_rob       RX2    k-induction, Yices      12     pass    80 s
-disp_trx      btn_disp      TRX    pdr                     --     pass    3 s
-disp_rx2      btn_disp      RX2    pdr                     --     pass    5 s
-ctab          btn_ctab      both   k-induction, Yices      2      pass    22 s
-core          btn_core      both   k-induction, Yices      6      pass    31 s
-stat          btn_stat_rmw  both   k-induction, Yices      4      pass    12 s
+rob_trx       btn_rob       TRX    k-induction, Yices      12     pass    11 s
+rob_rx2       btn_rob       RX2    k-induction, Yices      12     pass    35 s
+disp_trx      btn_disp      TRX    pdr                     --     pass    2 s
+disp_rx2      btn_disp      RX2    pdr                     --     pass    2 s
+ctab          btn_ctab      both   k-induction, Yices      2      pass    12 s
+core          btn_core      both   k-induction, Yices      6      pass    26 s
+stat          btn_stat_rmw  both   k-induction, Yices      4      pass    6 s
 lbuf_trx      btn_lbuf      TRX    k-induction, Bitwuzla   2      pass    7 s
-lbuf_rx2      btn_lbuf      RX2    k-induction, Bitwuzla   2      pass    20 s
+lbuf_rx2      btn_lbuf      RX2    k-induction, Bitwuzla   2      pass    16 s
 ============  ============  =====  ======================  =====  ======  ========
 
 We checked that the statistics and buffer wrappers can fail. Each was run

@@ -109,7 +109,7 @@ customer's figures and are not adjusted to results.
 | Encoder throughput, rate 9/10, no shortening, source at three beats every five cycles | one coded beat every cycle, TREADY high for 2,000 frames | 5.00 cycles a frame over 2,000 frames at Z = 16 and 400 at Z = 64, TREADY low for 0 cycles | `make enc-test` |
 | Decoder and encoder at full load together, TRX rate 3/4, one bank, 300 frames each way | no stall on either side | LLR TREADY and encoder TREADY low for 0 cycles, no idle cycle on the coded output | `make enc-test` (duplex) |
 | Statistics update rate, up to four counter words written in one cycle, egress bursts of 92 one-beat frames, snapshots | no lost update | 2,912 counter reads a seed equal to an independent Python model, 3 seeds per build | `make stat-test` |
-| Formal proofs at Z = 4: ROB order and release, dispatcher order and bank use, code-table bank safety and commit landing, core completion bound, LLR buffer order and slot ownership (4 slots), no lost statistics update (4 entries) | proved, every run decided | 9 of 9 proved (k-induction or PDR), 217 s in all under load | `make formal` |
+| Formal proofs at Z = 4: ROB order and release, dispatcher order and bank use, code-table bank safety and commit landing, core completion bound, LLR buffer order and slot ownership (4 slots), no lost statistics update (4 entries) | proved, every run decided | 9 of 9 proved (k-induction or PDR), 127 s in all | `make formal` |
 | Mutants, 30 planted one-line faults across the units, drawn before the encoder and statistics existed | every fault caught or waived with a reason | 28 caught, 2 survivors waived (one equivalent, one not visible at the ports). Row 38, which replaced a row whose line the dispatcher rewrite removed, was run on its own | `make mutants` |
 | Mutants added for the encoder (3) and the statistics (3) | every fault caught or waived with a reason | encoder 3 of 3 caught. Statistics 1 survivor of 3 against the top-level tests, so these rows stay outside CI | `dv/mutants/mutate.py run --all --only 32 33 34 35 36 37` |
 | Frame-path units at Z = 64 (dispatcher, ROB, code table, registers), RAMs as timed black boxes, on an earlier revision without the governor, dispatch policy and new registers | 2.5 ns | no negative slack, worst 645 ps (an input-to-output path of the dispatcher) | `make synth-units` |
