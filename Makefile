@@ -88,7 +88,6 @@ elab-%:
 include dv/mutants/mutants.mk
 
 # FORMAL
-# The SymbiYosys proofs stay outside ci until every unit runs at the top level.
 include dv/formal/formal.mk
 
 # TEST
