@@ -108,7 +108,7 @@ customer's figures and are not adjusted to results.
 | Governor target: TRX, Z = 64, rate 3/4, early termination on, 3.95 dB (model mean 3.49 iterations), 2,000 back-to-back frames | TREADY high after the first frame, governor cuts in under 1% of frames | TREADY low for 0 cycles, 174 of 2,000 frames cut (8.7%), latency at most 337 cycles. Missed, see known issues | `make toptb-gov` |
 | Encoder throughput, rate 9/10, no shortening, source at three beats every five cycles | one coded beat every cycle, TREADY high for 2,000 frames | 5.00 cycles a frame over 2,000 frames at Z = 16 and 400 at Z = 64, TREADY low for 0 cycles | `make enc-test` |
 | Decoder and encoder at full load together, TRX rate 3/4, one bank, 300 frames each way | no stall on either side | LLR TREADY and encoder TREADY low for 0 cycles, no idle cycle on the coded output | `make enc-test` (duplex) |
-| Statistics update rate, up to four counter words written in one cycle, egress bursts of 92 one-beat frames, snapshots | no lost update | 2,912 counter reads a seed equal to an independent Python model, 3 seeds per build | `make stat-test` |
+| Statistics update rate: every input port ending a frame in about four cycles of five with stalls and aborts, a one-beat egress frame every cycle, an encoder frame every three cycles, snapshots | no lost update | 4,576 counter reads a seed (832 under the worst load) equal to an independent Python model, up to 4 counter words written in one cycle, 3,084 updates of the same word in consecutive cycles (TRX seed 1), 3 seeds per build | `make stat-test` |
 | Formal proofs at Z = 4: ROB order and release, dispatcher order and bank use, code-table bank safety and commit landing, core completion bound, LLR buffer order and slot ownership (4 slots), no lost statistics update (4 entries) | proved, every run decided | 9 of 9 proved (k-induction or PDR), 127 s in all | `make formal` |
 | Mutants in CI, 33 planted one-line faults: the 30 first drawn (two of them replaced after their lines were removed) and 3 for the encoder | every fault caught or waived with a reason | 31 caught, 2 survivors waived (one equivalent, one not visible at the ports). 593 s and 1,846 CPU-seconds with four rows at a time, against 1,531 s and 4,913 CPU-seconds when every row was compiled in full | `make mutants` |
 | Mutants added for the statistics (3), against the statistics unit testbench | every fault caught or waived with a reason | 2 caught (rows 36 and 37), row 34 survives, so these rows stay outside CI | `dv/mutants/mutate.py run --all --only 34 36 37` |
@@ -123,6 +123,11 @@ Features not built yet:
 - The formal proofs cover the ROB, dispatcher, code table, core, LLR buffer
   and statistics counter update unit on their own, not the ingress, the
   governor, the encoder or the event capture of the statistics.
+- The top-level statistics tests place a STAT_SNAP write exactly on an
+  egress delivery cycle, but not on an ingress TLAST or an abort.
+- `stat_mixed` runs at Z = 16 only, because the model keeps the
+  per-iteration history that governor-cut frames are checked against only up
+  to Z = 16.
 
 Targets missed or not measured:
 
@@ -147,14 +152,6 @@ Targets missed or not measured:
 
 Failing tests kept in the suite (`make toptb-known-fail`):
 
-- `stat_stall` (TRX and RX2, Z = 16): BACKPRESSURE reads fewer stall cycles
-  than the bench counts after an egress stall holds every port (stream 0
-  entry 0 reads 2 where 32 were seen).
-- `stat_mixed` (TRX and RX2, Z = 16): a snapshot under traffic misses a frame
-  delivered before the STAT_SNAP write (FRAMES 2 where 3 were delivered).
-- `stat_window` (RX2, Z = 64): WIN_MEAN read right after the last frame of a
-  window still shows the window before. The specification gives no latency
-  from a delivery to WIN_MEAN.
 - `wrr_share` (RX2, Z = 16): with weights 3 and 1 and both streams loaded,
   the heavier stream gets 63% of dispatches instead of at least 75%. Its port
   is between frames only briefly, so the other stream fills the buffer.
