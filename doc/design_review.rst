@@ -86,9 +86,11 @@ First review
      - Backpressure counted in flops, written once per frame, and separate
        RAMs for frame and backpressure counters so that each takes at most
        one update a cycle.
-     - Statistics unit suite (``make stat-test``: up to four words written
-       in one cycle, no lost update). Top-level test ``stat_stall`` is kept
-       as a known failure (backpressure counts fall short).
+     - Statistics unit suite (``make stat-test``: every port ending a frame
+       in about four cycles of five, a one-beat egress frame every cycle, up
+       to four words written in one cycle, no lost update). Formal proof
+       ``stat`` (``make formal``: no update lost or counted twice, with
+       forwarding, at four entries). Top-level test ``stat_stall``.
    * - 9
      - Core stage P1 estimated over the 2.5 ns clock.
      - High
@@ -202,6 +204,5 @@ results.
      - Every frame counter is updated once, in the cycle the frame's last
        egress beat is accepted, and all of a frame's counters go to one
        interval.
-     - Top-level tests ``stat_mixed`` and ``stat_stall``, both kept as known
-       failures (a snapshot under traffic misses a frame, and backpressure
-       counts fall short).
+     - Top-level tests ``stat_mixed``, ``stat_stall`` and ``stat_meet``
+       (a snapshot write in the cycle of a last egress beat).
