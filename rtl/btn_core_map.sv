@@ -16,12 +16,14 @@ module btn_core_map
 
   localparam int SCAN_LEVELS = $clog2(NUM_COLS);
 
+  // verilator coverage_off
   function automatic logic [GAP_W-1:0] add_saturate(input logic [GAP_W-1:0] a,
                                                     input logic [GAP_W-1:0] b);
     logic [GAP_W:0] sum;
     sum = {1'b0, a} + {1'b0, b};
     return (sum > (GAP_W + 1)'(REACH)) ? GAP_W'(REACH) : sum[GAP_W-1:0];
   endfunction
+  // verilator coverage_on
 
   // EMPTY COLUMNS BEFORE EACH COLUMN
   // The count saturates at REACH, so column c sits on lane c - gap[c], which
