@@ -11,9 +11,14 @@ PYTHON ?= python3
 
 CORE_RTL_F := $(CORE_ROOT)/rtl/btn_core.f
 CORE_DEPS := $(CORE_RTL_F) $(wildcard $(CORE_ROOT)/rtl/*.sv $(CORE_ROOT)/rtl/macros/*.sv) $(CORE_DV)/btn_core_tb.sv
+CORE_JOBS ?= 0
 CORE_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-initial unique --x-assign unique -j 0 --top-module btn_core_tb
+	--x-initial unique --x-assign unique -j $(CORE_JOBS) --top-module btn_core_tb
 CORE_RUN_FLAGS := +seed=$(CORE_SEED) +verilator+rand+reset+2 +verilator+seed+$(CORE_SEED)
+
+# With CORE_COVERAGE set, each run writes its set's .dat beside its log
+CORE_COVERAGE ?=
+CORE_COV_FLAGS := $(if $(CORE_COVERAGE),--coverage-line --coverage-user)
 
 CORE_CONFIGS := $(foreach z,$(CORE_ZS),$(foreach s,$(CORE_SLOTS),z$(z)_s$(s)))
 CORE_LOGS := $(foreach c,$(CORE_CONFIGS),$(foreach t,$(CORE_SETS),$(CORE_BUILD)/$(c)/$(t).log))
@@ -29,22 +34,29 @@ $(foreach z,$(CORE_ZS),$(eval $(call CORE_VECTORS,$(z))))
 # BUILDS
 # A failed build leaves no Vcore, so its runs still leave logs that count as failed.
 define CORE_MODEL
-$(CORE_BUILD)/z$(1)_s$(2)/build.stamp: $(CORE_DEPS)
+$(CORE_BUILD)/z$(1)_s$(2)/build.stamp: $(CORE_DEPS) $(CORE_BUILD)/z$(1)_s$(2)/flags
 	@mkdir -p $$(@D)
 	@rm -f $$(@D)/Vcore
 	@echo "verilator Z=$(1) SLOTS=$(2)"
-	@-$(VERILATOR) $(CORE_VFLAGS) -GZ=$(1) -GSLOTS=$(2) -Mdir $$(@D) -o Vcore \
+	@-$(VERILATOR) $(CORE_VFLAGS) $(CORE_COV_FLAGS) -GZ=$(1) -GSLOTS=$(2) -Mdir $$(@D) -o Vcore \
 		-F $(CORE_RTL_F) $(CORE_DV)/btn_core_tb.sv > $$(@D)/build.log 2>&1 \
 		|| tail -n 40 $$(@D)/build.log
 	@touch $$@
 endef
 $(foreach z,$(CORE_ZS),$(foreach s,$(CORE_SLOTS),$(eval $(call CORE_MODEL,$(z),$(s)))))
 
+# The flags file changes only when coverage is switched, and then forces a rebuild
+$(CORE_BUILD)/%/flags: core-flags-force
+	@mkdir -p $(@D)
+	@echo '$(CORE_COV_FLAGS)' | cmp -s - $@ || echo '$(CORE_COV_FLAGS)' > $@
+
 # RUNS
 define CORE_RUN
 $(CORE_BUILD)/z$(1)_s$(2)/$(3).log: $(CORE_BUILD)/z$(1)_s$(2)/build.stamp $(CORE_BUILD)/vec/seed$(CORE_SEED)/z$(1)/stamp
+	@rm -f $$(@D)/$(3).dat
 	@if [ -x $$(@D)/Vcore ]; then \
-		$$(@D)/Vcore +vectors=$(CORE_BUILD)/vec/seed$(CORE_SEED)/z$(1)/$(3).vec $(CORE_RUN_FLAGS) > $$@ 2>&1; \
+		$$(@D)/Vcore +vectors=$(CORE_BUILD)/vec/seed$(CORE_SEED)/z$(1)/$(3).vec $(CORE_RUN_FLAGS) \
+			+verilator+coverage+file+$$(@D)/$(3).dat > $$@ 2>&1; \
 		echo "exit $$$$?" >> $$@; \
 	else \
 		echo "no simulation model, see $$(@D)/build.log" > $$@; \
@@ -53,7 +65,7 @@ endef
 $(foreach z,$(CORE_ZS),$(foreach s,$(CORE_SLOTS),$(foreach t,$(CORE_SETS),\
 	$(eval $(call CORE_RUN,$(z),$(s),$(t))))))
 
-.PHONY: core-vectors core-build core-test $(CORE_LOGS)
+.PHONY: core-vectors core-build core-test core-flags-force $(CORE_LOGS)
 
 core-vectors: $(foreach z,$(CORE_ZS),$(CORE_BUILD)/vec/seed$(CORE_SEED)/z$(z)/stamp)
 

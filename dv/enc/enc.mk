@@ -12,9 +12,14 @@ ENC_RTL := $(addprefix $(ENC_ROOT)/rtl/,btn_pkg.sv btn_enc_pkg.sv macros/btn_mac
 	macros/fakeregfile_128x64.sv btn_ram_1r1w.sv \
 	btn_enc_in.sv btn_enc_acc.sv btn_enc_par.sv btn_enc_out.sv btn_enc.sv)
 ENC_DEPS := $(ENC_RTL) $(ENC_DV)/btn_enc_tb.sv
+ENC_JOBS ?= 3
 ENC_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-initial unique --x-assign unique -j 3 --top-module btn_enc_tb
+	--x-initial unique --x-assign unique -j $(ENC_JOBS) --top-module btn_enc_tb
 ENC_RUN_FLAGS := +seed=$(ENC_SEED) +verilator+rand+reset+2 +verilator+seed+$(ENC_SEED)
+
+# With ENC_COVERAGE set, each run writes its set's .dat beside its log
+ENC_COVERAGE ?=
+ENC_COV_FLAGS := $(if $(ENC_COVERAGE),--coverage-line --coverage-user)
 ENC_LOGS := $(foreach z,$(ENC_ZS),$(foreach t,$(ENC_SETS),$(ENC_BUILD)/z$(z)/$(t).log))
 
 # The duplex run puts the whole TRX build at rate 3/4 with both directions
@@ -41,31 +46,39 @@ $(ENC_DUPLEX_VEC): $(ENC_DV)/gen_vectors.py $(wildcard $(ENC_ROOT)/dv/model/btn_
 # BUILDS
 # A failed build leaves no Venc, so its runs still leave logs that count as failed.
 define ENC_MODEL
-$(ENC_BUILD)/z$(1)/build.stamp: $(ENC_DEPS)
+$(ENC_BUILD)/z$(1)/build.stamp: $(ENC_DEPS) $(ENC_BUILD)/z$(1)/flags
 	@mkdir -p $$(@D)
 	@rm -f $$(@D)/Venc
 	@echo "verilator encoder Z=$(1)"
-	@-$(VERILATOR) $(ENC_VFLAGS) -GZ=$(1) -Mdir $$(@D) -o Venc \
+	@-$(VERILATOR) $(ENC_VFLAGS) $(ENC_COV_FLAGS) -GZ=$(1) -Mdir $$(@D) -o Venc \
 		$(ENC_RTL) $(ENC_DV)/btn_enc_tb.sv > $$(@D)/build.log 2>&1 \
 		|| tail -n 40 $$(@D)/build.log
 	@touch $$@
 endef
 $(foreach z,$(ENC_ZS),$(eval $(call ENC_MODEL,$(z))))
 
-$(ENC_DUPLEX_DIR)/build.stamp: $(ENC_DUPLEX_DEPS)
+$(ENC_DUPLEX_DIR)/build.stamp: $(ENC_DUPLEX_DEPS) $(ENC_DUPLEX_DIR)/flags
 	@mkdir -p $(@D)
 	@rm -f $(@D)/Vduplex
 	@echo "verilator TRX duplex Z=16"
-	@-cd $(ENC_ROOT) && $(VERILATOR) $(ENC_VFLAGS:btn_enc_tb=btn_trx_duplex_tb) -GZ=16 -Mdir $(@D) \
+	@-cd $(ENC_ROOT) && $(VERILATOR) $(ENC_VFLAGS:btn_enc_tb=btn_trx_duplex_tb) $(ENC_COV_FLAGS) \
+		-GZ=16 -Mdir $(@D) \
 		-o Vduplex -F rtl/btn_trx.f $(ENC_DV)/btn_trx_duplex_tb.sv > $(@D)/build.log 2>&1 \
 		|| tail -n 40 $(@D)/build.log
 	@touch $@
 
+# The flags file changes only when coverage is switched, and then forces a rebuild
+$(ENC_BUILD)/%/flags: enc-flags-force
+	@mkdir -p $(@D)
+	@echo '$(ENC_COV_FLAGS)' | cmp -s - $@ || echo '$(ENC_COV_FLAGS)' > $@
+
 # RUNS
 define ENC_RUN
 $(ENC_BUILD)/z$(1)/$(2).log: $(ENC_BUILD)/z$(1)/build.stamp $(ENC_BUILD)/vec/seed$(ENC_SEED)/z$(1)/stamp
+	@rm -f $$(@D)/$(2).dat
 	@if [ -x $$(@D)/Venc ]; then \
-		$$(@D)/Venc +vectors=$(ENC_BUILD)/vec/seed$(ENC_SEED)/z$(1)/$(2).vec $(ENC_RUN_FLAGS) > $$@ 2>&1; \
+		$$(@D)/Venc +vectors=$(ENC_BUILD)/vec/seed$(ENC_SEED)/z$(1)/$(2).vec $(ENC_RUN_FLAGS) \
+			+verilator+coverage+file+$$(@D)/$(2).dat > $$@ 2>&1; \
 		echo "exit $$$$?" >> $$@; \
 	else \
 		echo "no simulation model, see $$(@D)/build.log" > $$@; \
@@ -74,14 +87,16 @@ endef
 $(foreach z,$(ENC_ZS),$(foreach t,$(ENC_SETS),$(eval $(call ENC_RUN,$(z),$(t)))))
 
 $(ENC_DUPLEX_LOG): $(ENC_DUPLEX_DIR)/build.stamp $(ENC_DUPLEX_VEC)
+	@rm -f $(@D)/duplex.dat
 	@if [ -x $(@D)/Vduplex ]; then \
-		$(@D)/Vduplex +vectors=$(ENC_DUPLEX_VEC) $(ENC_RUN_FLAGS) > $@ 2>&1; \
+		$(@D)/Vduplex +vectors=$(ENC_DUPLEX_VEC) $(ENC_RUN_FLAGS) \
+			+verilator+coverage+file+$(@D)/duplex.dat > $@ 2>&1; \
 		echo "exit $$?" >> $@; \
 	else \
 		echo "no simulation model, see $(@D)/build.log" > $@; \
 	fi
 
-.PHONY: enc-vectors enc-build enc-test $(ENC_LOGS) $(ENC_DUPLEX_LOG)
+.PHONY: enc-vectors enc-build enc-test enc-flags-force $(ENC_LOGS) $(ENC_DUPLEX_LOG)
 
 enc-vectors: $(foreach z,$(ENC_ZS),$(ENC_BUILD)/vec/seed$(ENC_SEED)/z$(z)/stamp)
 

@@ -15,27 +15,37 @@ CSR_SOURCES := $(addprefix $(STAT_ROOT)/,$(CSR_RTL) dv/stat/btn_csr_tb.sv)
 STAT_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps -j $(STAT_JOBS)
 
-.PHONY: stat-test
+# With STAT_COVERAGE set, each run writes coverage.dat beside its log
+STAT_COVERAGE ?=
+STAT_COV_SOURCES := dv/coverage/btn_cov_file.sv dv/coverage/btn_cov_bind.sv
+STAT_COV_FLAGS := $(if $(STAT_COVERAGE),--coverage-line --coverage-user $(STAT_COV_SOURCES))
+
+.PHONY: stat-test stat-flags-force
 
 # One simulator per build (trx, rx2). The old binary goes first, so a failed
 # build leaves none to run and the test fails.
-$(STAT_OUT)/%/obj/btn_stat_tb: $(STAT_SOURCES)
+$(STAT_OUT)/%/obj/btn_stat_tb: $(STAT_SOURCES) $(STAT_OUT)/%/flags
 	rm -f $@
 	mkdir -p $(STAT_OUT)/$*
 	cd $(STAT_ROOT) && $(VERILATOR) $(STAT_FLAGS) --top-module btn_stat_tb \
-	  -GBUILD=$(if $(filter rx2,$*),1,0) $(STAT_RTL) dv/stat/btn_stat_tb.sv \
+	  -GBUILD=$(if $(filter rx2,$*),1,0) $(STAT_RTL) dv/stat/btn_stat_tb.sv $(STAT_COV_FLAGS) \
 	  --Mdir $(STAT_OUT)/$*/obj -o btn_stat_tb \
 	  > $(STAT_OUT)/$*/build.log 2>&1 || (tail -40 $(STAT_OUT)/$*/build.log; exit 1)
 
 # The register block on its own, with stand-ins for the code table and the
 # statistics
-$(STAT_OUT)/%/obj/btn_csr_tb: $(CSR_SOURCES)
+$(STAT_OUT)/%/obj/btn_csr_tb: $(CSR_SOURCES) $(STAT_OUT)/%/flags
 	rm -f $@
 	mkdir -p $(STAT_OUT)/$*
 	cd $(STAT_ROOT) && $(VERILATOR) $(STAT_FLAGS) --top-module btn_csr_tb \
-	  -GBUILD=$(if $(filter rx2,$*),1,0) $(CSR_RTL) dv/stat/btn_csr_tb.sv \
+	  -GBUILD=$(if $(filter rx2,$*),1,0) $(CSR_RTL) dv/stat/btn_csr_tb.sv $(STAT_COV_FLAGS) \
 	  --Mdir $(STAT_OUT)/$*/obj -o btn_csr_tb \
 	  > $(STAT_OUT)/$*/build_csr.log 2>&1 || (tail -40 $(STAT_OUT)/$*/build_csr.log; exit 1)
+
+# The flags file changes only when coverage is switched, and then forces a rebuild
+$(STAT_OUT)/%/flags: stat-flags-force
+	@mkdir -p $(@D)
+	@echo '$(STAT_COV_FLAGS)' | cmp -s - $@ || echo '$(STAT_COV_FLAGS)' > $@
 
 # Both runners go first, so a failure of one still reports the other
 stat-test: $(foreach b,trx rx2,$(STAT_OUT)/$(b)/obj/btn_stat_tb $(STAT_OUT)/$(b)/obj/btn_csr_tb)

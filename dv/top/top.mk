@@ -63,10 +63,20 @@ TOPTB_SOURCES := $(wildcard $(TOPTB_ROOT)/rtl/*.sv $(TOPTB_ROOT)/rtl/macros/*.sv
 TOPTB_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --top-module btn_top_tb \
   -j $(TOPTB_JOBS)
+# COVERAGE
+# The configurations in TOPTB_COVERAGE carry line and user coverage, and every
+# run writes coverage.dat into its test folder. The Makefile lists the Z = 16
+# ones, so mutant and manual builds stay plain.
+TOPTB_COVERAGE ?=
+TOPTB_COV_SOURCES := $(addprefix $(TOPTB_ROOT)/dv/coverage/,btn_cov_file.sv btn_cov_top.sv \
+  btn_cov_bind.sv)
+TOPTB_COV_FLAGS := --coverage-line --coverage-user $(TOPTB_COV_SOURCES)
+toptb_cov = $(if $(filter $*,$(TOPTB_COVERAGE)),$(TOPTB_COV_FLAGS))
+
 TOPTB_OUT = $(abspath $(TOPTB_BUILD))
 TOPTB_BIN = $(TOPTB_OUT)/$(1)/obj/btn_top_tb
 TOPTB_SUBMAKE = $(MAKE) -f $(TOPTB_MK) TOPTB_BUILD=$(TOPTB_OUT) VERILATOR="$(VERILATOR)" \
-  TOPTB_JOBS=$(TOPTB_JOBS)
+  TOPTB_JOBS=$(TOPTB_JOBS) TOPTB_COVERAGE="$(TOPTB_COVERAGE)"
 TOPTB_RUN = cd $(TOPTB_ROOT)/dv/top && $(PYTHON) top_tests.py --build-dir $(TOPTB_OUT) \
   --init $(TOPTB_INIT) --jobs $(TOPTB_TEST_JOBS)
 
@@ -79,15 +89,23 @@ toptb_build = $(word 1,$(toptb_words))
 toptb_z = $(patsubst z%,%,$(word 2,$(toptb_words)))
 toptb_cores = $(or $(patsubst c%,%,$(word 3,$(toptb_words))),8)
 
+# The flags file changes only when coverage is switched, and then forces a rebuild
+$(TOPTB_OUT)/%/flags: FORCE
+	mkdir -p $(@D)
+	echo '$(toptb_cov)' | cmp -s - $@ || echo '$(toptb_cov)' > $@
+
 # The old binary goes first, so a failed build never leaves a stale one to run
-$(TOPTB_OUT)/%/obj/btn_top_tb: $(TOPTB_SOURCES)
+$(TOPTB_OUT)/%/obj/btn_top_tb: $(TOPTB_SOURCES) $(TOPTB_COV_SOURCES) $(TOPTB_OUT)/%/flags
 	rm -f $@
 	mkdir -p $(TOPTB_OUT)/$*
 	cd $(TOPTB_ROOT) && $(VERILATOR) $(TOPTB_FLAGS) -GZ=$(toptb_z) \
 	  -GNUM_CORES=$(toptb_cores) $(if $(filter rx2,$(toptb_build)),-DTB_RX2) \
 	  -F rtl/btn_$(toptb_build).f dv/top/btn_tb_pkg.sv dv/top/btn_top_tb.sv $(TOPTB_SVA) \
-	  --Mdir $(TOPTB_OUT)/$*/obj -o btn_top_tb > $(TOPTB_OUT)/$*/build.log 2>&1 || \
+	  $(toptb_cov) --Mdir $(TOPTB_OUT)/$*/obj -o btn_top_tb > $(TOPTB_OUT)/$*/build.log 2>&1 || \
 	  (tail -40 $(TOPTB_OUT)/$*/build.log; exit 1)
+
+.PHONY: FORCE
+FORCE:
 
 # A build that fails leaves no binary, and the runner then fails its tests
 toptb-bins:
