@@ -41,11 +41,11 @@ SLANG_FLAGS := -Wextra -Wunassigned-variable -Wundriven-port -Wno-useless-cast \
 # analysis runs first.
 ELAB_RUNS := trx.64.8 rx2.64.8 trx.4.2 rx2.4.2 core.16.1
 
-.PHONY: all ci lint elab test model synth synth-core synth-units clean
+.PHONY: all ci lint elab test coverage model synth synth-core synth-units clean
 
 all: ci
 
-ci: lint test elab formal mutants
+ci: lint test elab formal mutants coverage
 
 lint: $(addprefix lint-verilator-,$(LINT_RUNS)) $(addprefix lint-slang-,$(LINT_RUNS))
 	@echo "lint: $(words $(LINT_RUNS)) builds clean in Verilator and slang"
@@ -99,6 +99,15 @@ export TOPTB_BUILD := $(abspath $(BUILD_DIR))/toptb
 export STAT_BUILD := $(abspath $(BUILD_DIR))/stat
 export ENC_BUILD := $(abspath $(BUILD_DIR))/enctb
 SUITE_FILES := dv/core/core.mk dv/enc/enc.mk dv/stat/stat.mk dv/top/top.mk
+
+# The unit testbenches and the Z = 16 top configurations are built with
+# coverage, and each run leaves its own data file. COVERAGE= builds them plain.
+COVERAGE ?= 1
+CORE_COVERAGE := $(COVERAGE)
+ENC_COVERAGE := $(COVERAGE)
+STAT_COVERAGE := $(COVERAGE)
+TOPTB_COVERAGE := $(if $(COVERAGE),trx_z16 rx2_z16)
+
 include $(wildcard $(SUITE_FILES))
 MISSING_SUITES := $(filter-out $(wildcard $(SUITE_FILES)),$(SUITE_FILES))
 TEST_SUITES := model-test $(if $(wildcard dv/core/core.mk),core-test) \
@@ -115,6 +124,36 @@ endif
 model-test:
 	PYTHONPATH=dv/model $(PYTHON) -m pytest -q -o cache_dir=$(abspath $(BUILD_DIR))/pytest \
 	  dv/model/tests
+
+# COVERAGE
+# Each run of make test is listed with its data file and its simulator, so a
+# missing file or one older than its simulator fails the report. make test
+# runs first when a file is missing or when the goals include it.
+COV_DIR := $(abspath $(BUILD_DIR))/coverage
+cov_runs = $(foreach data,$(1),$(data) $(2))
+COV_TOP_RUNS := \
+  $(if $(filter trx_z16,$(TOPTB_COVERAGE)),$(call cov_runs,$(foreach t,$(TOPTB_TRX16_TESTS) \
+    $(TOPTB_SCHED_TRX16),$(TOPTB_OUT)/trx_z16/tests/$(t)/coverage.dat),$(call TOPTB_BIN,trx_z16))) \
+  $(if $(filter rx2_z16,$(TOPTB_COVERAGE)),$(call cov_runs,$(foreach t,$(TOPTB_RX216_TESTS) \
+    $(TOPTB_SCHED_RX216),$(TOPTB_OUT)/rx2_z16/tests/$(t)/coverage.dat),$(call TOPTB_BIN,rx2_z16)))
+COV_UNIT_RUNS := \
+  $(if $(CORE_COVERAGE),$(foreach c,$(CORE_CONFIGS),$(call cov_runs,$(foreach t,$(CORE_SETS),\
+    $(CORE_BUILD)/$(c)/$(t).dat),$(CORE_BUILD)/$(c)/Vcore))) \
+  $(if $(ENC_COVERAGE),$(foreach z,$(ENC_ZS),$(call cov_runs,$(foreach t,$(ENC_SETS),\
+    $(ENC_BUILD)/z$(z)/$(t).dat),$(ENC_BUILD)/z$(z)/Venc)) \
+    $(ENC_DUPLEX_DIR)/duplex.dat $(ENC_DUPLEX_DIR)/Vduplex) \
+  $(if $(STAT_COVERAGE),$(foreach b,trx rx2,$(foreach n,$(STAT_SEEDS),\
+    $(STAT_OUT)/runs/$(b)_seed$(n)/coverage.dat $(STAT_OUT)/$(b)/obj/btn_stat_tb \
+    $(STAT_OUT)/runs/csr_$(b)_seed$(n)/coverage.dat $(STAT_OUT)/$(b)/obj/btn_csr_tb)))
+COV_RUNS := $(strip $(COV_TOP_RUNS) $(COV_UNIT_RUNS))
+COV_FILES := $(foreach i,$(shell seq 1 2 $(words $(COV_RUNS))),$(word $(i),$(COV_RUNS)))
+COV_MISSING = $(filter-out $(wildcard $(COV_FILES)),$(COV_FILES))
+
+coverage: $(if $(filter ci test,$(MAKECMDGOALS))$(COV_MISSING),test)
+	@mkdir -p $(COV_DIR)
+	@printf '%s %s\n' $(COV_RUNS) > $(COV_DIR)/runs.txt
+	$(PYTHON) dv/coverage/report.py --runs $(COV_DIR)/runs.txt --out $(COV_DIR) \
+	  --exclusions dv/coverage/exclusions.txt --cover-points dv/coverage/cover_points.txt
 
 # OUTSIDE CI
 model:
