@@ -140,8 +140,7 @@ COV_UNIT_RUNS := \
   $(if $(CORE_COVERAGE),$(foreach c,$(CORE_CONFIGS),$(call cov_runs,$(foreach t,$(CORE_SETS),\
     $(CORE_BUILD)/$(c)/$(t).dat),$(CORE_BUILD)/$(c)/Vcore))) \
   $(if $(ENC_COVERAGE),$(foreach z,$(ENC_ZS),$(call cov_runs,$(foreach t,$(ENC_SETS),\
-    $(ENC_BUILD)/z$(z)/$(t).dat),$(ENC_BUILD)/z$(z)/Venc)) \
-    $(ENC_DUPLEX_DIR)/duplex.dat $(ENC_DUPLEX_DIR)/Vduplex) \
+    $(ENC_BUILD)/z$(z)/$(t).dat),$(ENC_BUILD)/z$(z)/Venc))) \
   $(if $(STAT_COVERAGE),$(foreach b,trx rx2,$(foreach n,$(STAT_SEEDS),\
     $(STAT_OUT)/runs/$(b)_seed$(n)/coverage.dat $(STAT_OUT)/$(b)/obj/btn_stat_tb \
     $(STAT_OUT)/runs/csr_$(b)_seed$(n)/coverage.dat $(STAT_OUT)/$(b)/obj/btn_csr_tb)))

@@ -17,7 +17,9 @@ ENC_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -j $(ENC_JOBS) --top-module btn_enc_tb
 ENC_RUN_FLAGS := +seed=$(ENC_SEED) +verilator+rand+reset+2 +verilator+seed+$(ENC_SEED)
 
-# With ENC_COVERAGE set, each run writes its set's .dat beside its log
+# With ENC_COVERAGE set, each run writes its set's .dat beside its log. The
+# duplex build stays plain, because it is a second TRX build at Z = 16 and the
+# top-level runs already cover that design.
 ENC_COVERAGE ?=
 ENC_COV_FLAGS := $(if $(ENC_COVERAGE),--coverage-line --coverage-user)
 ENC_LOGS := $(foreach z,$(ENC_ZS),$(foreach t,$(ENC_SETS),$(ENC_BUILD)/z$(z)/$(t).log))
@@ -57,12 +59,11 @@ $(ENC_BUILD)/z$(1)/build.stamp: $(ENC_DEPS) $(ENC_BUILD)/z$(1)/flags
 endef
 $(foreach z,$(ENC_ZS),$(eval $(call ENC_MODEL,$(z))))
 
-$(ENC_DUPLEX_DIR)/build.stamp: $(ENC_DUPLEX_DEPS) $(ENC_DUPLEX_DIR)/flags
+$(ENC_DUPLEX_DIR)/build.stamp: $(ENC_DUPLEX_DEPS)
 	@mkdir -p $(@D)
 	@rm -f $(@D)/Vduplex
 	@echo "verilator TRX duplex Z=16"
-	@-cd $(ENC_ROOT) && $(VERILATOR) $(ENC_VFLAGS:btn_enc_tb=btn_trx_duplex_tb) $(ENC_COV_FLAGS) \
-		-GZ=16 -Mdir $(@D) \
+	@-cd $(ENC_ROOT) && $(VERILATOR) $(ENC_VFLAGS:btn_enc_tb=btn_trx_duplex_tb) -GZ=16 -Mdir $(@D) \
 		-o Vduplex -F rtl/btn_trx.f $(ENC_DV)/btn_trx_duplex_tb.sv > $(@D)/build.log 2>&1 \
 		|| tail -n 40 $(@D)/build.log
 	@touch $@
@@ -87,10 +88,8 @@ endef
 $(foreach z,$(ENC_ZS),$(foreach t,$(ENC_SETS),$(eval $(call ENC_RUN,$(z),$(t)))))
 
 $(ENC_DUPLEX_LOG): $(ENC_DUPLEX_DIR)/build.stamp $(ENC_DUPLEX_VEC)
-	@rm -f $(@D)/duplex.dat
 	@if [ -x $(@D)/Vduplex ]; then \
-		$(@D)/Vduplex +vectors=$(ENC_DUPLEX_VEC) $(ENC_RUN_FLAGS) \
-			+verilator+coverage+file+$(@D)/duplex.dat > $@ 2>&1; \
+		$(@D)/Vduplex +vectors=$(ENC_DUPLEX_VEC) $(ENC_RUN_FLAGS) > $@ 2>&1; \
 		echo "exit $$?" >> $@; \
 	else \
 		echo "no simulation model, see $(@D)/build.log" > $@; \
