@@ -24,7 +24,8 @@ STAT_COV_FLAGS := $(if $(STAT_COVERAGE),--coverage-line --coverage-user $(STAT_C
 
 # One simulator per build (trx, rx2). The old binary goes first, so a failed
 # build leaves none to run and the test fails.
-$(STAT_OUT)/%/obj/btn_stat_tb: $(STAT_SOURCES) $(STAT_OUT)/%/flags
+$(STAT_OUT)/%/obj/btn_stat_tb: $(STAT_SOURCES) $(addprefix $(STAT_ROOT)/,$(STAT_COV_SOURCES)) \
+  $(STAT_OUT)/%/flags
 	rm -f $@
 	mkdir -p $(STAT_OUT)/$*
 	cd $(STAT_ROOT) && $(VERILATOR) $(STAT_FLAGS) --top-module btn_stat_tb \
@@ -34,7 +35,8 @@ $(STAT_OUT)/%/obj/btn_stat_tb: $(STAT_SOURCES) $(STAT_OUT)/%/flags
 
 # The register block on its own, with stand-ins for the code table and the
 # statistics
-$(STAT_OUT)/%/obj/btn_csr_tb: $(CSR_SOURCES) $(STAT_OUT)/%/flags
+$(STAT_OUT)/%/obj/btn_csr_tb: $(CSR_SOURCES) $(addprefix $(STAT_ROOT)/,$(STAT_COV_SOURCES)) \
+  $(STAT_OUT)/%/flags
 	rm -f $@
 	mkdir -p $(STAT_OUT)/$*
 	cd $(STAT_ROOT) && $(VERILATOR) $(STAT_FLAGS) --top-module btn_csr_tb \
