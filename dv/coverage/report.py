@@ -212,6 +212,22 @@ def check_cover_point(words, folders, user):
 
 # REPORT
 
+UNIT_OF = {"cnu": "core", "trx": "top", "rx2": "top", "macro": "ram", "fakeregfile": "ram",
+           "fakeram7": "ram"}
+
+
+def unit_name(name):
+    """rtl/btn_core_map.sv and rtl/btn_cnu.sv belong to core, the macro models to ram."""
+    stem = Path(name).stem
+    word = stem.split("_")[1] if stem.startswith("btn_") else stem.split("_")[0]
+    return UNIT_OF.get(word, word)
+
+
+def row(label, line, branch):
+    return (f"{label:32} {line[0]:5}/{line[1]:<5} {percent(*line):5.1f}% "
+            f"{branch[0]:5}/{branch[1]:<5} {percent(*branch):5.1f}%")
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -282,15 +298,22 @@ def main():
         print("coverage: FAIL, no line points in the RTL")
         return 1
 
+    units = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+    for name, counts in files.items():
+        for kind in ("line", "branch"):
+            for i in (0, 1):
+                units[unit_name(name)][kind][i] += counts[kind][i]
+
     report = []
-    report.append(f"{'File':32} {'Lines':>16} {'Branches':>16}")
+    report.append(f"{'File':32} {'Lines':>18} {'Branches':>18}")
     for name in sorted(files):
-        line, branch = files[name]["line"], files[name]["branch"]
-        report.append(f"{name:32} {line[0]:5}/{line[1]:<5} {percent(*line):4.1f}% "
-                      f"{branch[0]:5}/{branch[1]:<5} {percent(*branch):4.1f}%")
+        report.append(row(name, files[name]["line"], files[name]["branch"]))
+    report.append("")
+    report.append(f"{'Unit':32} {'Lines':>18} {'Branches':>18}")
+    for name in sorted(units):
+        report.append(row(name, units[name]["line"], units[name]["branch"]))
     line, branch = total["line"], total["branch"]
-    report.append(f"{'Total':32} {line[0]:5}/{line[1]:<5} {percent(*line):4.1f}% "
-                  f"{branch[0]:5}/{branch[1]:<5} {percent(*branch):4.1f}%")
+    report.append(row("Total", line, branch))
     by_line = defaultdict(int)
     for entry in entries:
         by_line[entry["where"]] += entry["points"]
