@@ -100,11 +100,13 @@ export STAT_BUILD := $(abspath $(BUILD_DIR))/stat
 export ENC_BUILD := $(abspath $(BUILD_DIR))/enctb
 SUITE_FILES := dv/core/core.mk dv/enc/enc.mk dv/stat/stat.mk dv/top/top.mk
 
-# The unit testbenches and the Z = 16 top configurations are built with
-# coverage, and each run leaves its own data file. COVERAGE= builds them plain.
+# The Z = 16 builds of the unit and top-level testbenches and the statistics
+# benches are built with coverage, and each run leaves its own data file. The
+# Z = 64 builds add no point that Z = 16 misses, so they stay plain.
+# COVERAGE= builds everything plain.
 COVERAGE ?= 1
-CORE_COVERAGE := $(COVERAGE)
-ENC_COVERAGE := $(COVERAGE)
+CORE_COVERAGE := $(if $(COVERAGE),16)
+ENC_COVERAGE := $(if $(COVERAGE),16)
 STAT_COVERAGE := $(COVERAGE)
 TOPTB_COVERAGE := $(if $(COVERAGE),trx_z16 rx2_z16)
 
@@ -137,10 +139,10 @@ COV_TOP_RUNS := \
   $(if $(filter rx2_z16,$(TOPTB_COVERAGE)),$(call cov_runs,$(foreach t,$(TOPTB_RX216_TESTS) \
     $(TOPTB_SCHED_RX216),$(TOPTB_OUT)/rx2_z16/tests/$(t)/coverage.dat),$(call TOPTB_BIN,rx2_z16)))
 COV_UNIT_RUNS := \
-  $(if $(CORE_COVERAGE),$(foreach c,$(CORE_CONFIGS),$(call cov_runs,$(foreach t,$(CORE_SETS),\
-    $(CORE_BUILD)/$(c)/$(t).dat),$(CORE_BUILD)/$(c)/Vcore))) \
-  $(if $(ENC_COVERAGE),$(foreach z,$(ENC_ZS),$(call cov_runs,$(foreach t,$(ENC_SETS),\
-    $(ENC_BUILD)/z$(z)/$(t).dat),$(ENC_BUILD)/z$(z)/Venc))) \
+  $(foreach c,$(filter $(CORE_COVERAGE:%=z%_%),$(CORE_CONFIGS)),$(call cov_runs,\
+    $(foreach t,$(CORE_SETS),$(CORE_BUILD)/$(c)/$(t).dat),$(CORE_BUILD)/$(c)/Vcore)) \
+  $(foreach z,$(filter $(ENC_COVERAGE),$(ENC_ZS)),$(call cov_runs,\
+    $(foreach t,$(ENC_SETS),$(ENC_BUILD)/z$(z)/$(t).dat),$(ENC_BUILD)/z$(z)/Venc)) \
   $(if $(STAT_COVERAGE),$(foreach b,trx rx2,$(foreach n,$(STAT_SEEDS),\
     $(STAT_OUT)/runs/$(b)_seed$(n)/coverage.dat $(STAT_OUT)/$(b)/obj/btn_stat_tb \
     $(STAT_OUT)/runs/csr_$(b)_seed$(n)/coverage.dat $(STAT_OUT)/$(b)/obj/btn_csr_tb)))

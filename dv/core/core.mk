@@ -16,9 +16,10 @@ CORE_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -j $(CORE_JOBS) --top-module btn_core_tb
 CORE_RUN_FLAGS := +seed=$(CORE_SEED) +verilator+rand+reset+2 +verilator+seed+$(CORE_SEED)
 
-# With CORE_COVERAGE set, each run writes its set's .dat beside its log
+# The builds at each Z listed in CORE_COVERAGE carry coverage, and each of
+# their runs writes its set's .dat beside its log
 CORE_COVERAGE ?=
-CORE_COV_FLAGS := $(if $(CORE_COVERAGE),--coverage-line --coverage-user)
+core_cov = $(if $(filter $(1),$(CORE_COVERAGE)),--coverage-line --coverage-user)
 
 CORE_CONFIGS := $(foreach z,$(CORE_ZS),$(foreach s,$(CORE_SLOTS),z$(z)_s$(s)))
 CORE_LOGS := $(foreach c,$(CORE_CONFIGS),$(foreach t,$(CORE_SETS),$(CORE_BUILD)/$(c)/$(t).log))
@@ -38,7 +39,7 @@ $(CORE_BUILD)/z$(1)_s$(2)/build.stamp: $(CORE_DEPS) $(CORE_BUILD)/z$(1)_s$(2)/fl
 	@mkdir -p $$(@D)
 	@rm -f $$(@D)/Vcore
 	@echo "verilator Z=$(1) SLOTS=$(2)"
-	@-$(VERILATOR) $(CORE_VFLAGS) $(CORE_COV_FLAGS) -GZ=$(1) -GSLOTS=$(2) -Mdir $$(@D) -o Vcore \
+	@-$(VERILATOR) $(CORE_VFLAGS) $(call core_cov,$(1)) -GZ=$(1) -GSLOTS=$(2) -Mdir $$(@D) -o Vcore \
 		-F $(CORE_RTL_F) $(CORE_DV)/btn_core_tb.sv > $$(@D)/build.log 2>&1 \
 		|| tail -n 40 $$(@D)/build.log
 	@touch $$@
@@ -46,9 +47,10 @@ endef
 $(foreach z,$(CORE_ZS),$(foreach s,$(CORE_SLOTS),$(eval $(call CORE_MODEL,$(z),$(s)))))
 
 # The flags file changes only when coverage is switched, and then forces a rebuild
+core_stem_z = $(patsubst z%,%,$(word 1,$(subst _, ,$*)))
 $(CORE_BUILD)/%/flags: core-flags-force
 	@mkdir -p $(@D)
-	@echo '$(CORE_COV_FLAGS)' | cmp -s - $@ || echo '$(CORE_COV_FLAGS)' > $@
+	@echo '$(call core_cov,$(core_stem_z))' | cmp -s - $@ || echo '$(call core_cov,$(core_stem_z))' > $@
 
 # RUNS
 define CORE_RUN

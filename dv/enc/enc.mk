@@ -17,11 +17,12 @@ ENC_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -j $(ENC_JOBS) --top-module btn_enc_tb
 ENC_RUN_FLAGS := +seed=$(ENC_SEED) +verilator+rand+reset+2 +verilator+seed+$(ENC_SEED)
 
-# With ENC_COVERAGE set, each run writes its set's .dat beside its log. The
-# duplex build stays plain, because it is a second TRX build at Z = 16 and the
-# top-level runs already cover that design.
+# The builds at each Z listed in ENC_COVERAGE carry coverage, and each of
+# their runs writes its set's .dat beside its log. The duplex build stays
+# plain, because it is a second TRX build at Z = 16 and the top-level runs
+# already cover that design.
 ENC_COVERAGE ?=
-ENC_COV_FLAGS := $(if $(ENC_COVERAGE),--coverage-line --coverage-user)
+enc_cov = $(if $(filter $(1),$(ENC_COVERAGE)),--coverage-line --coverage-user)
 ENC_LOGS := $(foreach z,$(ENC_ZS),$(foreach t,$(ENC_SETS),$(ENC_BUILD)/z$(z)/$(t).log))
 
 # The duplex run puts the whole TRX build at rate 3/4 with both directions
@@ -52,7 +53,7 @@ $(ENC_BUILD)/z$(1)/build.stamp: $(ENC_DEPS) $(ENC_BUILD)/z$(1)/flags
 	@mkdir -p $$(@D)
 	@rm -f $$(@D)/Venc
 	@echo "verilator encoder Z=$(1)"
-	@-$(VERILATOR) $(ENC_VFLAGS) $(ENC_COV_FLAGS) -GZ=$(1) -Mdir $$(@D) -o Venc \
+	@-$(VERILATOR) $(ENC_VFLAGS) $(call enc_cov,$(1)) -GZ=$(1) -Mdir $$(@D) -o Venc \
 		$(ENC_RTL) $(ENC_DV)/btn_enc_tb.sv > $$(@D)/build.log 2>&1 \
 		|| tail -n 40 $$(@D)/build.log
 	@touch $$@
@@ -71,7 +72,7 @@ $(ENC_DUPLEX_DIR)/build.stamp: $(ENC_DUPLEX_DEPS)
 # The flags file changes only when coverage is switched, and then forces a rebuild
 $(ENC_BUILD)/%/flags: enc-flags-force
 	@mkdir -p $(@D)
-	@echo '$(ENC_COV_FLAGS)' | cmp -s - $@ || echo '$(ENC_COV_FLAGS)' > $@
+	@echo '$(call enc_cov,$(*:z%=%))' | cmp -s - $@ || echo '$(call enc_cov,$(*:z%=%))' > $@
 
 # RUNS
 define ENC_RUN
