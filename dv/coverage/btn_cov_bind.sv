@@ -1,6 +1,4 @@
 bind btn_top_tb btn_cov_file u_cov_file ();
-bind btn_stat_tb btn_cov_file u_cov_file ();
-bind btn_csr_tb btn_cov_file u_cov_file ();
 
 bind btn_top btn_cov_top #(
     .NUM_PORTS(NUM_PORTS),

@@ -17,8 +17,12 @@ STAT_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
 
 # With STAT_COVERAGE set, each run writes coverage.dat beside its log
 STAT_COVERAGE ?=
-STAT_COV_SOURCES := dv/coverage/btn_cov_file.sv dv/coverage/btn_cov_bind.sv
-STAT_COV_FLAGS := $(if $(STAT_COVERAGE),--coverage-line --coverage-user $(STAT_COV_SOURCES))
+# Each bench takes only its own bind file. Verilator looks for the module of a
+# bind target that is missing, and would read the other bench's binary in obj/.
+STAT_COV_SOURCES := dv/coverage/btn_cov_file.sv dv/coverage/btn_cov_stat_bind.sv \
+  dv/coverage/btn_cov_csr_bind.sv
+stat_cov = $(if $(STAT_COVERAGE),--coverage-line --coverage-user dv/coverage/btn_cov_file.sv \
+  dv/coverage/btn_cov_$(1)_bind.sv)
 
 .PHONY: stat-test stat-flags-force
 
@@ -29,7 +33,7 @@ $(STAT_OUT)/%/obj/btn_stat_tb: $(STAT_SOURCES) $(addprefix $(STAT_ROOT)/,$(STAT_
 	rm -f $@
 	mkdir -p $(STAT_OUT)/$*
 	cd $(STAT_ROOT) && $(VERILATOR) $(STAT_FLAGS) --top-module btn_stat_tb \
-	  -GBUILD=$(if $(filter rx2,$*),1,0) $(STAT_RTL) dv/stat/btn_stat_tb.sv $(STAT_COV_FLAGS) \
+	  -GBUILD=$(if $(filter rx2,$*),1,0) $(STAT_RTL) dv/stat/btn_stat_tb.sv $(call stat_cov,stat) \
 	  --Mdir $(STAT_OUT)/$*/obj -o btn_stat_tb \
 	  > $(STAT_OUT)/$*/build.log 2>&1 || (tail -40 $(STAT_OUT)/$*/build.log; exit 1)
 
@@ -40,14 +44,15 @@ $(STAT_OUT)/%/obj/btn_csr_tb: $(CSR_SOURCES) $(addprefix $(STAT_ROOT)/,$(STAT_CO
 	rm -f $@
 	mkdir -p $(STAT_OUT)/$*
 	cd $(STAT_ROOT) && $(VERILATOR) $(STAT_FLAGS) --top-module btn_csr_tb \
-	  -GBUILD=$(if $(filter rx2,$*),1,0) $(CSR_RTL) dv/stat/btn_csr_tb.sv $(STAT_COV_FLAGS) \
+	  -GBUILD=$(if $(filter rx2,$*),1,0) $(CSR_RTL) dv/stat/btn_csr_tb.sv $(call stat_cov,csr) \
 	  --Mdir $(STAT_OUT)/$*/obj -o btn_csr_tb \
 	  > $(STAT_OUT)/$*/build_csr.log 2>&1 || (tail -40 $(STAT_OUT)/$*/build_csr.log; exit 1)
 
 # The flags file changes only when coverage is switched, and then forces a rebuild
+.PRECIOUS: $(STAT_OUT)/%/flags
 $(STAT_OUT)/%/flags: stat-flags-force
 	@mkdir -p $(@D)
-	@echo '$(STAT_COV_FLAGS)' | cmp -s - $@ || echo '$(STAT_COV_FLAGS)' > $@
+	@echo '$(STAT_COVERAGE)' | cmp -s - $@ || echo '$(STAT_COVERAGE)' > $@
 
 # Both runners go first, so a failure of one still reports the other
 stat-test: $(foreach b,trx rx2,$(STAT_OUT)/$(b)/obj/btn_stat_tb $(STAT_OUT)/$(b)/obj/btn_csr_tb)

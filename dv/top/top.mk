@@ -90,6 +90,7 @@ toptb_z = $(patsubst z%,%,$(word 2,$(toptb_words)))
 toptb_cores = $(or $(patsubst c%,%,$(word 3,$(toptb_words))),8)
 
 # The flags file changes only when coverage is switched, and then forces a rebuild
+.PRECIOUS: $(TOPTB_OUT)/%/flags
 $(TOPTB_OUT)/%/flags: FORCE
 	mkdir -p $(@D)
 	echo '$(toptb_cov)' | cmp -s - $@ || echo '$(toptb_cov)' > $@
