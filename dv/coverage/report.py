@@ -339,14 +339,16 @@ def main():
     below = [kind for kind in ("line", "branch") if percent(*total[kind]) < args.target]
     report.append("")
     if below:
-        report.append(f"coverage: target of {args.target:.0f}% missed on "
-                      + " and ".join(f"{kind}s ({percent(*total[kind]):.1f}%)" for kind in below))
+        names = {"line": "lines", "branch": "branches"}
+        report.append(f"coverage: MISSED the target of {args.target:g}% on "
+                      + " and ".join(f"{names[kind]} ({percent(*total[kind]):.1f}%)"
+                                     for kind in below))
         worst = sorted(files, key=lambda n: percent(*files[n]["line"]) + percent(*files[n]["branch"]))
         report.append("worst files: " + ", ".join(
             f"{n} ({percent(*files[n]['line']):.0f}% lines, {percent(*files[n]['branch']):.0f}% "
             "branches)" for n in worst[:args.worst]))
     else:
-        report.append(f"coverage: target of {args.target:.0f}% met")
+        report.append(f"coverage: target of {args.target:g}% met")
     report.append(f"coverage: lines {percent(*line):.1f}%, branches {percent(*branch):.1f}%, "
                   f"cover points {len(cover_points) - cover_missed} hit, "
                   f"{cover_missed} missed")
