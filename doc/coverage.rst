@@ -1,0 +1,232 @@
+Code coverage
+=============
+
+We measure coverage with Verilator's own line coverage on the simulators that
+``make test`` builds anyway, so no simulator is built twice. The Z = 16
+builds of the core and encoder testbenches, the statistics and register
+benches and the two Z = 16 top-level configurations (``trx_z16`` and
+``rx2_z16``) are built with ``--coverage-line --coverage-user``, and every run
+writes its own data file. ``make coverage`` merges the files with
+``verilator_coverage`` and counts the points that fall in ``rtl/``.
+
+The other builds stay plain:
+
+- The Z = 64 builds of the core, encoder and top-level testbenches. With them
+  in, the unit runs reached no point that the Z = 16 runs missed.
+- The encoder suite's duplex build, which is a second TRX build at Z = 16
+  whose design the top-level runs already cover.
+- The mutant builds, which call the suite makefiles without the coverage
+  settings of the top ``Makefile``.
+
+The target is 90% of the line points and 90% of the branch points, each
+taken over every file of ``rtl/`` after the exclusions below.
+
+Points
+------
+
+Verilator 5.052 places two kinds of points, and we report each as the tool
+counts it.
+
+- Line points (type ``line``) are placed on every block: the body of each
+  ``always`` block, function and ``initial`` block (``block``), each arm of an
+  ``if`` (``if``, ``elsif``, ``else``) and each case item (``case``). A line
+  point is hit when its block runs, so the figure counts statements by the
+  block they sit in rather than by source line.
+- Branch points (type ``branch``) come in pairs. Every ``if`` statement has an
+  ``if`` and an ``else`` point, which count the cycles its condition was true
+  and false, whether or not an ``else`` is written. Every conditional
+  operator has a ``cond_then`` and a ``cond_else`` point. A case item is a
+  line point only.
+
+Verilator already sums the instances of a module within one build (the eight
+cores appear as ``g_core[*]``). The report also merges across builds and
+testbenches, by file, line, column, type and comment, so a point is hit when
+any build reached it. ``verilator_coverage --annotate`` keeps the points of
+each build apart and marks a line that any one build missed, so the annotated
+sources show more misses than the report.
+
+Continuous assignments, port connections and instances carry no point, so
+logic written as ``assign`` statements is outside the figure. Cover
+properties (type ``user``) are not counted in the figure either. They feed
+the cover points below.
+
+Running
+-------
+
+``make coverage`` runs ``make test`` first when a data file is missing, and
+``make ci`` runs it after ``make test``. ``COVERAGE=`` on the make command line
+builds every simulator plain, and ``make coverage`` then fails. A build whose
+coverage setting changes is rebuilt, because each build folder keeps its flags
+in a file that the simulator depends on.
+
+The data files sit beside each run's log:
+
+==========================  ====================================================
+Suite                       Data file
+==========================  ====================================================
+Core                        ``coretb/<config>/<set>.dat``
+Encoder                     ``enctb/z<Z>/<set>.dat``
+Statistics and registers    ``stat/runs/<run>/coverage.dat``
+Top level                   ``toptb/<config>/tests/<test>/coverage.dat``
+==========================  ====================================================
+
+The statistics and top-level runners start every simulation in one working
+folder, so ``dv/coverage/btn_cov_file.sv`` is bound into their benches and
+sets the file name from the run's ``+test=`` or ``+log=`` folder. Each bench
+takes its own bind file (``btn_cov_bind.sv``, ``btn_cov_stat_bind.sv``,
+``btn_cov_csr_bind.sv``), because Verilator searches for the module of a
+missing bind target and would read the other statistics bench's binary. The
+``init_states`` test runs its simulator once per initial state, and only the
+last run's file is kept.
+
+``dv/coverage/report.py`` writes its results to ``BUILD_DIR/coverage``:
+
+==================  ===========================================================
+File                Contents
+==================  ===========================================================
+``report.txt``      Lines and branches per file and in total, the exclusions
+                    used and every cover point, as printed
+``missed.txt``      Every unhit point that counts, by file, line, type and
+                    comment
+``merged.dat``      The merged data, for ``verilator_coverage``
+``merged.info``     The same in lcov format (``genhtml`` reads it)
+``annotated/``      Sources annotated by ``verilator_coverage``
+==================  ===========================================================
+
+The target fails when a listed data file is missing, is older than its
+simulator or cannot be parsed, when no RTL point is found, or when an
+exclusion entry does not match its file. A total under 90% is printed with
+the worst files and does not fail the target, and neither does a missed cover
+point.
+
+Exclusions
+----------
+
+``dv/coverage/exclusions.txt`` has one entry a line, with four fields
+separated by ``|``: a file or a file pattern, the text of the first line, the
+last line's text or a line count, and the reason. The lines are found by
+their text, so an edit elsewhere in the file never moves an exclusion. A
+single file must hold the first line exactly once. Every point whose line
+falls in a range is dropped from the figure, and the report prints an entry
+that matches no point.
+
+Code that must not be instrumented at all is marked in the RTL with
+``// verilator coverage_off`` and ``// verilator coverage_on``. Every such
+pair needs its own entry, and the report fails on a pair without one.
+
+==============================  ================================================
+Excluded                        Reason
+==============================  ================================================
+```ifndef SYNTHESIS`` blocks     Assertions and the logic that feeds them, which
+in ``rtl/*.sv``                 is not synthesized.
+``add_saturate`` in             With coverage on, its line point stops
+``btn_core_map`` (pragma)       Verilator from unrolling the scan loops. The
+                                loops then form a false combinational cycle,
+                                and ``a_select_onehot`` fails while it
+                                settles. The function runs whenever the scan
+                                runs.
+``tiles`` and ``pick_shape``    Evaluated only at elaboration to pick the
+in ``btn_ram_1r1w``             macro shape.
+Load stages after the first     Every build has ``LOAD_STAGES`` of 1, so the
+in ``btn_top``                  loops are empty.
+``frame_index`` in              Called only with constant counters below
+``btn_stat``                    ``STAT_BACKPRESSURE``, so its second arm is
+                                never taken.
+==============================  ================================================
+
+An unhit point is never excluded only because no test reaches it.
+
+Cover points
+------------
+
+``dv/coverage/cover_points.txt`` lists the cover points of the test plan, one
+check a line. A cover point with several lines is hit when every check holds.
+
+- ``pass CONFIG/TEST ...`` holds when each test's log shows it passed.
+- ``figure CONFIG/TEST NAME OP VALUE`` holds when the test passed and printed
+  ``FIGURE NAME`` with a value that is ``>``, ``>=`` or ``==`` to VALUE, or
+  that matches the regular expression VALUE for ``~``.
+- ``cover LABEL`` holds when the cover property of that label was hit.
+
+The cover properties are in ``dv/coverage/btn_cov_top.sv``, which
+``btn_cov_bind.sv`` binds into ``btn_top`` of the coverage builds:
+
+=========================  =====================================================
+Label                      Hit on
+=========================  =====================================================
+``cov_stop_early``         An egress frame with parity_ok, no gov_cut and
+                           fewer than 8 iterations
+``cov_run_to_cap``         An egress frame of 8 iterations without gov_cut
+``cov_parity_failed``      An egress frame without parity_ok or gov_cut
+``cov_egress_stall_150``   150 cycles in a row with the egress TVALID high and
+                           TREADY low
+``cov_partial_last_keep``  A last egress beat with TKEEP not all ones
+``cov_llr_frame_gap``      A first LLR beat after 1 to 11 idle cycles since
+                           the TLAST before it
+=========================  =====================================================
+
+Cost
+----
+
+We timed one configuration plain and with coverage at ``TOPTB_JOBS=2`` on the
+shared machine, with a load average between 6 and 12. CPU time is the user
+time of the whole build.
+
+=======================================  ===========  ===========
+Item (``trx_z16``)                        Plain        Coverage
+=======================================  ===========  ===========
+Build, CPU time                           455 s        756 s
+Six tests at two at once, wall time       114 s        97 s
+``init_states``, wall time                24 s         160 s
+One simulator start and exit              0.13 s       0.76 s
+=======================================  ===========  ===========
+
+The six tests are ``rates``, ``rates_noet``, ``dispatch_stall``,
+``park_toggle``, ``regs`` and ``enc_rates``, and their run times are equal
+within the noise of the shared machine. ``init_states`` starts its simulator
+200 times, and every start of a coverage build registers its points and
+every exit writes them, which costs about 0.6 s a run. The ``rx2_z16``
+coverage build took 676 s of CPU time. The report itself takes about 3 s.
+
+Added to CI, coverage costs about 300 s of CPU time for each of the two Z = 16
+top-level builds, about 270 s for the two ``init_states`` runs, and a smaller
+share for the Z = 16 unit builds, about 20 CPU minutes in all. CI is bound
+by CPU time on eight cores, so we expect about three minutes more wall time.
+
+Results
+-------
+
+``make coverage`` on the 127 data files of ``make test`` (50 ``trx_z16``
+tests, 44 ``rx2_z16`` tests, 14 core sets, 7 encoder sets and 12
+statistics and register runs), with 69 points excluded:
+
+======  ====================  ====================
+Unit    Lines                 Branches
+======  ====================  ====================
+core    104 of 105 (99.0%)    115 of 116 (99.1%)
+csr     53 of 53 (100%)       96 of 96 (100%)
+ctab    82 of 82 (100%)       88 of 88 (100%)
+disp    45 of 45 (100%)       73 of 74 (98.6%)
+enc     66 of 66 (100%)       100 of 100 (100%)
+gov     9 of 9 (100%)         6 of 6 (100%)
+ing     58 of 58 (100%)       96 of 98 (98.0%)
+lbuf    21 of 21 (100%)       38 of 38 (100%)
+ram     5 of 5 (100%)         16 of 16 (100%)
+rob     56 of 56 (100%)       82 of 82 (100%)
+stat    35 of 35 (100%)       50 of 50 (100%)
+top     4 of 4 (100%)         4 of 4 (100%)
+Total   538 of 539 (99.8%)    764 of 768 (99.5%)
+======  ====================  ====================
+
+Every one of the 25 cover points was hit. The points that no run reached
+are all functional and stay in the figure:
+
+- The negative clamp of ``saturate`` in ``btn_core`` (an APP sum below
+  -127). The positive clamp is reached.
+- The arm of the weighted round robin in ``btn_disp`` that keeps the same
+  stream for a second dispatch. Only ``wrr_share`` sets a weight above 1, and
+  it is a known failure outside ``make test``.
+- ``close_tail`` in ``btn_ing``, an ING_ABORT of a good frame while the
+  port's FIFO still holds entries (``fifo_count`` not 0).
+- A close (``i_close``) in ``btn_ing_align`` while the input register holds
+  a beat that is not taken in the same cycle.

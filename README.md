@@ -68,12 +68,13 @@ internal buses and pipelines in [doc/architecture.rst](doc/architecture.rst).
 ## Running
 
 ```
-make ci          # lint, test, elab, formal and mutants: the CI command
+make ci          # lint, test, elab, formal, mutants and coverage: the CI command
 make lint        # Verilator -Wall and slang on both builds at Z = 64, 16 and 4
 make test        # model, core, encoder and statistics unit tests, top-level tests
 make elab        # Yosys: no latch, loop, undriven or multiply driven net
 make formal      # SymbiYosys proofs at Z = 4
 make mutants     # the planted faults of dv/mutants/table.csv marked for CI
+make coverage    # line and branch coverage of the RTL and the cover points
 make model       # accuracy of the fixed-point model (outside CI)
 make toptb-long  # long throughput runs (outside CI)
 make toptb-gov   # the governor target at Z = 64 (outside CI)
@@ -82,8 +83,9 @@ make synth       # core and top timing at Z = 64 (outside CI, hours)
 
 The proofs and what each leaves out are in [doc/formal.rst](doc/formal.rst),
 the synthesis runs and the RAM macro mapping in
-[doc/synthesis.rst](doc/synthesis.rst), and the tests in
-[doc/testplan.rst](doc/testplan.rst).
+[doc/synthesis.rst](doc/synthesis.rst), the tests in
+[doc/testplan.rst](doc/testplan.rst), and the coverage measure in
+[doc/coverage.rst](doc/coverage.rst).
 
 `.ci/run` installs the Python packages into a virtual environment under
 `build/` and runs `make ci`. Verilator 5.052, slang, Yosys with `read_slang`,
@@ -110,6 +112,7 @@ customer's figures and are not adjusted to results.
 | Decoder and encoder at full load together, TRX rate 3/4, one bank, 300 frames each way | no stall on either side | LLR TREADY and encoder TREADY low for 0 cycles, no idle cycle on the coded output | `make enc-test` (duplex) |
 | Statistics update rate, up to four counter words written in one cycle, egress bursts of 92 one-beat frames, snapshots | no lost update | 2,912 counter reads a seed equal to an independent Python model, 3 seeds per build | `make stat-test` |
 | Formal proofs at Z = 4: ROB order and release, dispatcher order and bank use, code-table bank safety and commit landing, core completion bound | proved, every run decided | 6 of 6 proved (k-induction or PDR), about 2 minutes in all | `make formal` |
+| Code coverage of the RTL, Verilator line and branch points after the exclusions of `dv/coverage/exclusions.txt`, Z = 16 top-level and unit runs | 90% of lines and of branches, every cover point of the test plan | 538 of 539 line points (99.8%), 764 of 768 branch points (99.5%), 25 of 25 cover points hit | `make coverage` |
 | Mutants, 30 planted one-line faults across the units, drawn before the encoder and statistics existed | every fault caught or waived with a reason | 28 caught, 2 survivors waived (one equivalent, one not visible at the ports). Row 38, which replaced a row whose line the dispatcher rewrite removed, was run on its own | `make mutants` |
 | Mutants added for the encoder (3) and the statistics (3) | every fault caught or waived with a reason | encoder 3 of 3 caught. Statistics 1 survivor of 3 against the top-level tests, so these rows stay outside CI | `dv/mutants/mutate.py run --all --only 32 33 34 35 36 37` |
 | Frame-path units at Z = 64 (dispatcher, ROB, code table, registers), RAMs as timed black boxes, on an earlier revision without the governor, dispatch policy and new registers | 2.5 ns | no negative slack, worst 645 ps (an input-to-output path of the dispatcher) | `make synth-units` |
@@ -118,8 +121,7 @@ customer's figures and are not adjusted to results.
 
 Features not built yet:
 
-- Coverage (`make coverage`) and layout (`make pnr`). CI therefore runs lint,
-  test, elab, formal and mutants, without coverage.
+- Layout (`make pnr`).
 - The formal proofs cover the ROB, dispatcher, code table and core on their
   own, not the ingress, the LLR buffer, the governor, the encoder or the
   statistics.
@@ -142,6 +144,13 @@ Targets missed or not measured:
   testbench is not yet a mutant test suite.
 - CI takes longer than the ten minutes aimed at for lint, test and elab,
   mostly to build the Z = 64 simulators.
+- CI with coverage has not been timed as a whole. A coverage build of a
+  Z = 16 top took 66% more CPU time than a plain one, and we expect coverage
+  to add about three minutes to CI, which took 33.9 minutes without it
+  against the half hour aimed at.
+- Coverage counts procedural blocks only, so logic in `assign` statements is
+  outside the figure. Four functional branch points and one line point are
+  never reached, listed in [doc/coverage.rst](doc/coverage.rst).
 
 Failing tests kept in the suite (`make toptb-known-fail`):
 
