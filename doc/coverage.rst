@@ -11,8 +11,9 @@ writes its own data file. ``make coverage`` merges the files with
 
 The other builds stay plain:
 
-- The Z = 64 builds of the core, encoder and top-level testbenches. With them
-  in, the unit runs reached no point that the Z = 16 runs missed.
+- The Z = 64 builds of the core, encoder and top-level testbenches. The
+  Z = 64 core and encoder runs, measured once with coverage, reached no point
+  that the Z = 16 runs missed.
 - The encoder suite's duplex build, which is a second TRX build at Z = 16
   whose design the top-level runs already cover.
 - The mutant builds, which call the suite makefiles without the coverage
@@ -41,9 +42,8 @@ counts it.
 Verilator already sums the instances of a module within one build (the eight
 cores appear as ``g_core[*]``). The report also merges across builds and
 testbenches, by file, line, column, type and comment, so a point is hit when
-any build reached it. ``verilator_coverage --annotate`` keeps the points of
-each build apart and marks a line that any one build missed, so the annotated
-sources show more misses than the report.
+any build reached it. The annotated sources do not apply the exclusion list,
+so they also mark the excluded points that were never reached.
 
 Continuous assignments, port connections and instances carry no point, so
 logic written as ``assign`` statements is outside the figure. Cover
@@ -117,7 +117,7 @@ pair needs its own entry, and the report fails on a pair without one.
 ==============================  ================================================
 Excluded                        Reason
 ==============================  ================================================
-```ifndef SYNTHESIS`` blocks     Assertions and the logic that feeds them, which
+``ifndef SYNTHESIS`` blocks     Assertions and the logic that feeds them, which
 in ``rtl/*.sv``                 is not synthesized.
 ``add_saturate`` in             With coverage on, its line point stops
 ``btn_core_map`` (pragma)       Verilator from unrolling the scan loops. The
@@ -224,8 +224,8 @@ are all functional and stay in the figure:
 - The negative clamp of ``saturate`` in ``btn_core`` (an APP sum below
   -127). The positive clamp is reached.
 - The arm of the weighted round robin in ``btn_disp`` that keeps the same
-  stream for a second dispatch. Only ``wrr_share`` sets a weight above 1, and
-  it is a known failure outside ``make test``.
+  stream for a second dispatch. Only ``wrr_share`` runs traffic with a weight
+  above 1, and it is a known failure outside ``make test``.
 - ``close_tail`` in ``btn_ing``, an ING_ABORT of a good frame while the
   port's FIFO still holds entries (``fifo_count`` not 0).
 - A close (``i_close``) in ``btn_ing_align`` while the input register holds
