@@ -188,6 +188,12 @@ within the noise of the shared machine. ``init_states`` starts its simulator
 every exit writes them, which costs about 0.6 s a run. The ``rx2_z16``
 coverage build took 676 s of CPU time. The report itself takes about 3 s.
 
+Lower C++ optimisation does not pay for the unit builds. On the coverage
+build of the core testbench at Z = 16 with four slots, ``OPT_FAST=-O0`` cut
+the compile from 82 s to 44 s of CPU time but raised the seven sets from 5.5 s
+to 36 s, and ``-O1`` compiled in 80 s. The builds keep Verilator's default
+(``-Os``).
+
 Added to CI, coverage costs about 300 s of CPU time for each of the two Z = 16
 top-level builds, about 270 s for the two ``init_states`` runs, and a smaller
 share for the Z = 16 unit builds, about 20 CPU minutes in all. CI is bound
