@@ -15,27 +15,44 @@ CSR_SOURCES := $(addprefix $(STAT_ROOT)/,$(CSR_RTL) dv/stat/btn_csr_tb.sv)
 STAT_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps -j $(STAT_JOBS)
 
-.PHONY: stat-test
+# With STAT_COVERAGE set, each run writes coverage.dat beside its log
+STAT_COVERAGE ?=
+# Each bench takes only its own bind file. Verilator looks for the module of a
+# bind target that is missing, and would read the other bench's binary in obj/.
+STAT_COV_SOURCES := dv/coverage/btn_cov_file.sv dv/coverage/btn_cov_stat_bind.sv \
+  dv/coverage/btn_cov_csr_bind.sv
+stat_cov = $(if $(STAT_COVERAGE),--coverage-line --coverage-user dv/coverage/btn_cov_file.sv \
+  dv/coverage/btn_cov_$(1)_bind.sv)
+
+.PHONY: stat-test stat-flags-force
 
 # One simulator per build (trx, rx2). The old binary goes first, so a failed
 # build leaves none to run and the test fails.
-$(STAT_OUT)/%/obj/btn_stat_tb: $(STAT_SOURCES)
+$(STAT_OUT)/%/obj/btn_stat_tb: $(STAT_SOURCES) $(addprefix $(STAT_ROOT)/,$(STAT_COV_SOURCES)) \
+  $(STAT_OUT)/%/flags
 	rm -f $@
 	mkdir -p $(STAT_OUT)/$*
 	cd $(STAT_ROOT) && $(VERILATOR) $(STAT_FLAGS) --top-module btn_stat_tb \
-	  -GBUILD=$(if $(filter rx2,$*),1,0) $(STAT_RTL) dv/stat/btn_stat_tb.sv \
+	  -GBUILD=$(if $(filter rx2,$*),1,0) $(STAT_RTL) dv/stat/btn_stat_tb.sv $(call stat_cov,stat) \
 	  --Mdir $(STAT_OUT)/$*/obj -o btn_stat_tb \
 	  > $(STAT_OUT)/$*/build.log 2>&1 || (tail -40 $(STAT_OUT)/$*/build.log; exit 1)
 
 # The register block on its own, with stand-ins for the code table and the
 # statistics
-$(STAT_OUT)/%/obj/btn_csr_tb: $(CSR_SOURCES)
+$(STAT_OUT)/%/obj/btn_csr_tb: $(CSR_SOURCES) $(addprefix $(STAT_ROOT)/,$(STAT_COV_SOURCES)) \
+  $(STAT_OUT)/%/flags
 	rm -f $@
 	mkdir -p $(STAT_OUT)/$*
 	cd $(STAT_ROOT) && $(VERILATOR) $(STAT_FLAGS) --top-module btn_csr_tb \
-	  -GBUILD=$(if $(filter rx2,$*),1,0) $(CSR_RTL) dv/stat/btn_csr_tb.sv \
+	  -GBUILD=$(if $(filter rx2,$*),1,0) $(CSR_RTL) dv/stat/btn_csr_tb.sv $(call stat_cov,csr) \
 	  --Mdir $(STAT_OUT)/$*/obj -o btn_csr_tb \
 	  > $(STAT_OUT)/$*/build_csr.log 2>&1 || (tail -40 $(STAT_OUT)/$*/build_csr.log; exit 1)
+
+# The flags file changes only when coverage is switched, and then forces a rebuild
+.PRECIOUS: $(STAT_OUT)/%/flags
+$(STAT_OUT)/%/flags: stat-flags-force
+	@mkdir -p $(@D)
+	@echo '$(STAT_COVERAGE)' | cmp -s - $@ || echo '$(STAT_COVERAGE)' > $@
 
 # Both runners go first, so a failure of one still reports the other
 stat-test: $(foreach b,trx rx2,$(STAT_OUT)/$(b)/obj/btn_stat_tb $(STAT_OUT)/$(b)/obj/btn_csr_tb)
