@@ -16,6 +16,8 @@ module btn_core_map
 
   localparam int SCAN_LEVELS = $clog2(NUM_COLS);
 
+  // Coverage points in this function stop Verilator from unrolling the scan
+  // loops, which then read as a combinational cycle, so it stays uncovered.
   // verilator coverage_off
   function automatic logic [GAP_W-1:0] add_saturate(input logic [GAP_W-1:0] a,
                                                     input logic [GAP_W-1:0] b);
