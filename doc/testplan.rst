@@ -322,7 +322,8 @@ Cover points
 ------------
 
 We count a cover point as hit when the figure or check named below is seen
-in a passing run.
+in a passing run. ``make coverage`` checks each one from the run logs and
+cover properties listed in ``dv/coverage/cover_points.txt``.
 
 - Every rate, with and without shortening and puncturing, S of 0 and 16Z,
   MAX_ITER 1 and 8 (rates, rates_noet).
