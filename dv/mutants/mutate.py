@@ -86,6 +86,8 @@ KEYWORDS = {
 # own default list. The statistics suite takes all only, and its config
 # lists the builds (trx_rx2).
 SUITES = ("core", "top", "stat")
+PROOFS = ("eqy", "miter")
+HELPERS = ROOT / "dv" / "mutants" / "proofs"
 UNIT_TESTS = {
     "core": "core:z16_s4:all",
     "cnu": "core:z16_s4:all",
@@ -400,8 +402,8 @@ class Job:
 
 def parse_test(text):
     parts = text.split(":")
-    if len(parts) == 2 and parts[0] == "eqy":
-        return "eqy", parts[1], []
+    if len(parts) == 2 and parts[0] in PROOFS:
+        return parts[0], parts[1], []
     if len(parts) != 3 or parts[0] not in SUITES or not parts[1] or not parts[2]:
         return None
     if parts[0] == "stat" and (parts[2] != "all" or not set(stat_builds(parts[1])) <= {"trx", "rx2"}):
@@ -567,6 +569,31 @@ def eqy_job(job, gold, gate, out, args, stop):
     return run_logged(command, out, out / "test.log", args.run_timeout, stop)
 
 
+def miter_job(job, gold, gate, out, args, stop):
+    """Prove the mutated module equal to the original from a shared reset state.
+
+    The config holds one parameter set, or several joined by ";", and every
+    set must pass. Returns 0 on a pass, or None on a time-out.
+    """
+    source = (gate / job.row["file"]).read_text()
+    module = re.search(r"^module\s+(\w+)", source, re.M).group(1)
+    helpers = HELPERS / f"{job.row['id']}.txt"
+    deadline = time.time() + args.run_timeout
+    for index, config in enumerate(job.config.split(";")):
+        command = [args.python, str(Path(__file__).resolve().parent / "miter.py"), "--gold", str(gold),
+                   "--gate", str(gate), "--module", module, "--depth", str(args.miter_depth),
+                   "--out", str(out / f"miter{index}")]
+        for item in filter(None, config.split(",")):
+            command += ["--param", item]
+        if helpers.exists():
+            command += ["--helpers", str(helpers)]
+        limit = deadline - time.time()
+        code = run_logged(command, out, out / "test.log", limit, stop) if limit > 0 else None
+        if code != 0:
+            return code
+    return 0
+
+
 def tidy(out):
     """Drop the simulator objects, keeping sources, logs and results."""
     folders = list(out.glob("coretb/*/")) + list(out.glob("toptb/*/obj")) + list(out.glob("stat/*/obj"))
@@ -607,18 +634,19 @@ def checked_job(job, args, stop):
         if str(number) != job.row["line"]:
             job.detail = f"found on line {number}"
 
-    if job.suite == "eqy":
+    if job.suite in PROOFS:
         gold = out / "gold"
         copy_tree(gold)
         start = time.time()
-        code = eqy_job(job, gold, tree, out, args, stop)
+        prove = eqy_job if job.suite == "eqy" else miter_job
+        code = prove(job, gold, tree, out, args, stop)
         job.run_time = time.time() - start
         if code is None:
             job.verdict, job.detail = "timeout", f"proof over {args.run_timeout} s"
         elif code == 0:
-            job.verdict, job.detail = "equivalent", f"eqy at {job.config}"
+            job.verdict, job.detail = "equivalent", f"{job.suite} at {job.config}"
         else:
-            job.verdict, job.detail = "unproved", f"eqy at {job.config}, see {out / 'test.log'}"
+            job.verdict, job.detail = "unproved", f"{job.suite} at {job.config}, see {out / 'test.log'}"
         return job
 
     if job.base is not None:
@@ -782,7 +810,7 @@ def run(args):
             jobs.append(job)
             continue
         suite, config, names = test
-        if suite != "eqy":
+        if suite not in PROOFS:
             bases.setdefault((suite, config), set()).update(names)
         jobs.append(Job(f"m{row['id']}", suite, config, names, row))
     baselines = [Job(f"base_{suite}_{config}", suite, config, sorted(names))
@@ -831,7 +859,7 @@ def run(args):
         print(f"baseline {base.suite}:{base.config}:{'+'.join(base.names)} {state}"
               f" (build {base.build_time:.0f} s, run {base.run_time:.0f} s)")
     for job in jobs:
-        if job.suite in (None, "eqy") or job.verdict in ("gone", "nobuild", "timeout"):
+        if job.suite is None or job.suite in PROOFS or job.verdict in ("gone", "nobuild", "timeout"):
             continue
         broken = base_failed.get((job.suite, job.config))
         if broken is None:
@@ -908,6 +936,7 @@ def main():
     p_run.add_argument("--build-timeout", type=int, default=1800)
     p_run.add_argument("--run-timeout", type=int, default=600)
     p_run.add_argument("--eqy-depth", type=int, default=8)
+    p_run.add_argument("--miter-depth", type=int, default=4)
     p_run.add_argument("--verilator", default="verilator")
     p_run.add_argument("--python", default=sys.executable)
     p_run.add_argument("--all", action="store_true", help="rows outside CI too")
