@@ -40,6 +40,9 @@ A test is one of these:
   for the builds named in the middle field and run on its runner's own
   seeds). This suite takes ``all`` only.
 - ``eqy:Z=4`` (an equivalence proof at the given parameters, see below).
+- ``miter:COUNTERS=12,INC_W=12,DEPTH=16`` (a proof from reset at the given
+  parameters, see below). Parameter sets joined by ``;`` are proved one
+  after the other, and each must pass.
 
 Drawing
 -------
@@ -111,8 +114,9 @@ Verdict     Meaning
 killed      The test failed, including by its cycle watchdog or an
             assertion.
 survived    The test passed with the fault in place.
-equivalent  eqy proved the faulty module equal to the original.
-unproved    eqy did not prove it.
+equivalent  eqy or the miter proved the faulty module equal to the
+            original.
+unproved    The proof failed or ended undecided.
 gone        The old text is no longer in the file. A line that only
             moved is found by its text and still runs.
 nobuild     The fault does not build.
@@ -174,11 +178,12 @@ Survivors
 
 A surviving fault gets a new test, and its ``test`` column then names that
 test. A fault that cannot change behaviour is proved equivalent instead, by
-setting its test to ``eqy:`` and the parameters of the proof. The proof
-compares the mutated module with the original through their matched
-registers, so it holds for the given parameters only and must be repeated
-for every parameter value that a shipped build uses. What remains, two rows
-at most, is waived with a reason in the ``waiver`` column.
+setting its test to ``eqy:`` or ``miter:`` and the parameters of the
+proof. The eqy proof compares the mutated module with the original
+through their matched registers. Either proof holds for the given
+parameters only and must be repeated for every parameter value that a
+shipped build uses. What remains, two rows at most, is waived with a reason
+in the ``waiver`` column.
 
 Only the ``sby`` strategy of eqy is used. The ``sat`` strategy reported
 rows 1 and 6 as equivalent at Z = 16, although each sets a register's reset
@@ -186,30 +191,81 @@ value to 1 and the top-level tests catch both. With ``sby`` alone both rows
 come out unproved, and a rewrite of row 6's line that keeps its value
 (``1'b0 & 1'b1``) is still proved equivalent.
 
+Proof from reset
+----------------
+
+eqy cannot prove a fault that only changes a reset value. It pairs the two
+designs register by register, and inside a partition the registers it did
+not pair start from separate arbitrary values in the two designs, so a
+register that differs during reset is never equal there.
+
+``dv/mutants/miter.py`` proves the module from reset instead. Yosys
+flattens each design at the given parameters, maps its RAMs to flops and
+replaces every flop by a state input and a next-state output. A generated
+wrapper holds both state sets, names each state after the most readable
+wire that carries it and pairs the designs by those names. SymbiYosys then
+runs k-induction (``smtbmc bitwuzla``, depth 4) on the wrapper with these
+rules:
+
+- In the first cycle the reset is asserted and both designs hold the same
+  arbitrary state.
+- Every output is asserted equal in every cycle.
+- Every pair of state is asserted equal in every cycle, which makes the
+  induction close.
+- A pair may differ under a guard listed in ``dv/mutants/proofs/ID.txt``
+  (state label, then a condition over ``gold_`` and ``gate_`` signals). The
+  guard is asserted like the rest, so a wrong guard fails the proof.
+
+A design that fails to flatten, holds a latch or a flop on another clock
+edge, or whose state does not pair up by name stops the proof with an
+error, which counts as unproved.
+
 A unit's rows join CI, in the landing where the unit's own tests first pass,
 with ``mutate.py join UNIT``.
 
 Statistics rows
 ---------------
 
-Rows 34, 36 and 37 run against the statistics unit testbench
-(``stat:trx_rx2:all``). They stay outside CI until each of them is killed.
-On the current testbench the results are as follows.
+Rows 34, 36 and 37 belong to the statistics unit, and all three run in CI.
 
-===  ==========================  ========  ==========================================
-Row  Fault                       Verdict   Seen
-===  ==========================  ========  ==========================================
-34   ``d_valid_r`` reset to 1    survived  every seed passes on both builds
-36   ``rd_data_r`` reset to 1    killed    assertion ``a_rd_ack_has_req`` on every seed
-37   ``!=`` to ``==`` in         killed    counter reads differ from the model on
-     ``rd_addr`` bank select               every seed
-===  ==========================  ========  ==========================================
+===  ==========================  ==========  ==========================================
+Row  Fault                       Verdict     Seen
+===  ==========================  ==========  ==========================================
+34   ``d_valid_r`` reset to 1    equivalent  miter proof passes at both parameter sets
+36   ``rd_data_r`` reset to 1    killed      assertion ``a_rd_ack_has_req`` on every seed
+37   ``!=`` to ``==`` in         killed      counter reads differ from the model on
+     ``rd_addr`` bank select                 every seed
+===  ==========================  ==========  ==========================================
 
-Row 34 looks equivalent. The reset value of ``d_valid_r`` only feeds the
-forwarding select of the read-modify-write pipeline, and while that flag is
-wrong the stage it forwards into is empty, because ``b_valid_r`` and
-``c_valid_r`` are cleared by the same reset. If so, no test can kill it.
-The eqy proof cannot close it either, because it compares matched registers
-cycle by cycle and ``d_valid_r`` itself differs during reset. The ``sby``
-strategy found its partition not equivalent at the parameters of the frame
-counters (``COUNTERS=12,INC_W=12,DEPTH=16``).
+Row 34 passed every seed of the statistics testbench on both builds. The
+reset value of ``d_valid_r`` only feeds the forwarding select
+``forward_d``, and while it is wrong the stages ahead of it are empty,
+because ``b_valid_r`` and ``c_valid_r`` are cleared by the same reset. The
+word that the fault forwards reaches ``c_word_r`` and ``d_word_r`` with their
+valid flags clear, so it is neither written to the RAM nor forwarded again.
+The guards in ``dv/mutants/proofs/34.txt`` state exactly this:
+
+==============  =========================================
+State           May differ while
+==============  =========================================
+``d_valid_r``   ``b_valid_r`` and ``c_valid_r`` are clear
+``c_word_r``    ``c_valid_r`` is clear
+``d_word_r``    ``d_valid_r`` of the original is clear
+==============  =========================================
+
+The row is proved at the two parameter sets that ``btn_stat`` instantiates
+(``COUNTERS=12,INC_W=12,DEPTH=16`` for the frame counters and
+``COUNTERS=1,INC_W=32,DEPTH=16`` for the backpressure counters). Both
+proofs together took 64 s in ``mutate.py run --only 34``.
+
+The proof fails, with the same guards, on faults that can be seen. At
+``COUNTERS=1,INC_W=2,DEPTH=2`` these gave a counterexample in the base
+case within 2 s:
+
+========================================================  ====================
+Fault                                                     Failing assertion
+========================================================  ====================
+Row 37                                                    RAM read register, step 2
+``b_valid_r`` reset to 1 (line 88)                        ``b_valid_r``, step 1
+``d_valid_r <= 1'b1`` outside reset (line 94)             ``d_word_r`` guard, step 2
+========================================================  ====================
