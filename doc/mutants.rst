@@ -216,6 +216,13 @@ rules:
   (state label, then a condition over ``gold_`` and ``gate_`` signals). The
   guard is asserted like the rest, so a wrong guard fails the proof.
 
+Row 25 (``>`` to ``>=`` at ``MAG_MAX`` in the saturation of ``p1_mag``)
+is proved by eqy at ``Z=4,SLOTS=2``. With ``depth 2`` every one of the 317
+partitions passed in 347 s, and the largest, ``u_app.app_r``, took 40 s.
+The sby strategy is run at depth 2, because a pass at any depth is a proof
+and the APP array partition did not finish within 600 s at depth 8 with four
+slots.
+
 A design that fails to flatten, holds a latch or a flop on another clock
 edge, or whose state does not pair up by name stops the proof with an
 error, which counts as unproved.

@@ -935,7 +935,7 @@ def main():
     p_run.add_argument("--build-jobs", type=int, default=2)
     p_run.add_argument("--build-timeout", type=int, default=1800)
     p_run.add_argument("--run-timeout", type=int, default=600)
-    p_run.add_argument("--eqy-depth", type=int, default=8)
+    p_run.add_argument("--eqy-depth", type=int, default=2)
     p_run.add_argument("--miter-depth", type=int, default=4)
     p_run.add_argument("--verilator", default="verilator")
     p_run.add_argument("--python", default=sys.executable)
