@@ -234,6 +234,8 @@ Statistics rows
 ---------------
 
 Rows 34, 36 and 37 belong to the statistics unit, and all three run in CI.
+Row 34 is proved by the miter of ``miter.py``, which is neither eqy nor mcy,
+so it also carries a waiver, and rows 19 and 34 are the two waived rows.
 
 ===  ==========================  ==========  ==========================================
 Row  Fault                       Verdict     Seen
