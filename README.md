@@ -113,8 +113,7 @@ customer's figures and are not adjusted to results.
 | Statistics update rate: every input port ending a frame in about four cycles of five with stalls and aborts, a one-beat egress frame every cycle, an encoder frame every three cycles, snapshots | no lost update | 4,576 counter reads a seed (832 under the worst load) equal to an independent Python model, up to 4 counter words written in one cycle, 3,084 updates of the same word in consecutive cycles (TRX seed 1), 3 seeds per build | `make stat-test` |
 | Formal proofs at Z = 4: ROB order and release, dispatcher order and bank use, code-table bank safety and commit landing, core completion bound, LLR buffer order and slot ownership (4 slots), no lost statistics update (4 entries) | proved, every run decided | 9 of 9 proved (k-induction or PDR), 127 s in all | `make formal` |
 | Code coverage of the RTL, Verilator line and branch points after the exclusions of `dv/coverage/exclusions.txt`, Z = 16 top-level and unit runs | 90% of lines and of branches, every cover point of the test plan | 538 of 539 line points (99.8%), 764 of 768 branch points (99.5%), 25 of 25 cover points hit | `make coverage` |
-| Mutants in CI, 33 planted one-line faults: the 30 first drawn (two of them replaced after their lines were removed) and 3 for the encoder | every fault caught or waived with a reason | 31 caught, 2 survivors waived (one equivalent, one not visible at the ports). 593 s and 1,846 CPU-seconds with four rows at a time, against 1,531 s and 4,913 CPU-seconds when every row was compiled in full | `make mutants` |
-| Mutants added for the statistics (3), against the statistics unit testbench | every fault caught or waived with a reason | 2 caught (rows 36 and 37), row 34 survives, so these rows stay outside CI | `dv/mutants/mutate.py run --all --only 34 36 37` |
+| Mutants in CI, 36 planted one-line faults: the 30 first drawn (two of them replaced after their lines were removed), 3 for the encoder and 3 for the statistics | every fault caught, proved equivalent or waived with a reason | 33 caught, row 25 proved equivalent by eqy (Z = 4, two slots), row 34 proved equivalent from reset by a SymbiYosys miter and counted as a waiver, row 19 waived (not visible at the ports). 429 s for the 35 rows before rows 25 and 34 moved to proofs, in the CI run at 8 jobs | `make mutants` |
 | Frame-path units at Z = 64 (dispatcher, ROB, code table, registers), RAMs as timed black boxes, on an earlier revision without the governor, dispatch policy and new registers | 2.5 ns | no negative slack, worst 645 ps (an input-to-output path of the dispatcher) | `make synth-units` |
 
 ## Known issues
@@ -144,17 +143,11 @@ Targets missed or not measured:
 - The top with black-box cores at Z = 64 was timed (940 ps of slack) on an
   earlier revision only. The encoder, statistics unit and governor have not
   been synthesized.
-- The statistics mutants run against the statistics unit testbench but stay
-  outside CI, because row 34 (`d_valid_r` of `btn_stat_rmw` reset to 1)
-  survives it, as it survived the top-level tests. The fault looks
-  equivalent, since the pipeline stage that the flag forwards into is empty
-  after reset.
 - CI takes longer than the ten minutes aimed at for lint, test and elab,
-  mostly to build the Z = 64 simulators.
-- CI with coverage has not been timed as a whole. A coverage build of a
-  Z = 16 top took 66% more CPU time than a plain one, and we expect coverage
-  to add about three minutes to CI, which took 33.9 minutes without it
-  against the half hour aimed at.
+  mostly to build the Z = 64 simulators. The whole of `.ci/run` took 29 min 6 s
+  on a clean clone on this 8-core machine, close to the half hour aimed at,
+  before rows 25 and 34 moved to proofs (row 25's eqy proof takes about six
+  minutes of one mutant job).
 - Coverage counts procedural blocks only, so logic in `assign` statements is
   outside the figure. Four functional branch points and one line point are
   never reached, listed in [doc/coverage.rst](doc/coverage.rst).
@@ -179,6 +172,8 @@ Weaknesses found by review:
   iteration boundary assumes the plan's one layer every four cycles.
 - At Z = 4 some information lengths are not whole bytes, so TKEEP rounds the
   last partial byte up.
-- The mutant of the core's phase counter direction is waived, and so is an
-  equivalent saturation compare for which the equivalence proof did not
-  finish.
+- The mutant of the core's phase counter direction is waived. The
+  statistics mutant that changes a reset value (row 34) is proved equivalent
+  by a miter of our own on SymbiYosys, not by eqy or mcy, so it is counted as
+  the second waiver. The saturation compare of row 25 is proved by eqy at
+  Z = 4 with two slots only.
