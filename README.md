@@ -113,7 +113,7 @@ customer's figures and are not adjusted to results.
 | Statistics update rate: every input port ending a frame in about four cycles of five with stalls and aborts, a one-beat egress frame every cycle, an encoder frame every three cycles, snapshots | no lost update | 4,576 counter reads a seed (832 under the worst load) equal to an independent Python model, up to 4 counter words written in one cycle, 3,084 updates of the same word in consecutive cycles (TRX seed 1), 3 seeds per build | `make stat-test` |
 | Formal proofs at Z = 4: ROB order and release, dispatcher order and bank use, code-table bank safety and commit landing, core completion bound, LLR buffer order and slot ownership (4 slots), no lost statistics update (4 entries) | proved, every run decided | 9 of 9 proved (k-induction or PDR), 127 s in all | `make formal` |
 | Code coverage of the RTL, Verilator line and branch points after the exclusions of `dv/coverage/exclusions.txt`, Z = 16 top-level and unit runs | 90% of lines and of branches, every cover point of the test plan | 538 of 539 line points (99.8%), 764 of 768 branch points (99.5%), 25 of 25 cover points hit | `make coverage` |
-| Mutants in CI, 36 planted one-line faults: the 30 first drawn (two of them replaced after their lines were removed), 3 for the encoder and 3 for the statistics | every fault caught, proved equivalent or waived with a reason | 33 caught, row 25 proved equivalent by eqy (Z = 4, two slots), row 34 proved equivalent from reset by a SymbiYosys miter and counted as a waiver, row 19 waived (not visible at the ports). 429 s for the 35 rows before rows 25 and 34 moved to proofs, in the CI run at 8 jobs | `make mutants` |
+| Mutants in CI, 36 planted one-line faults: the 30 first drawn (two of them replaced after their lines were removed), 3 for the encoder and 3 for the statistics | every fault caught, proved equivalent or waived with a reason | 33 caught, row 25 proved equivalent by eqy (Z = 4, two slots), row 34 proved equivalent from reset by a SymbiYosys miter and counted as a waiver, row 19 waived (not visible at the ports). 36 rows in 778 s within the CI run at 8 jobs | `make mutants` |
 | Frame-path units at Z = 64 (dispatcher, ROB, code table, registers), RAMs as timed black boxes, on an earlier revision without the governor, dispatch policy and new registers | 2.5 ns | no negative slack, worst 645 ps (an input-to-output path of the dispatcher) | `make synth-units` |
 
 ## Known issues
@@ -144,10 +144,9 @@ Targets missed or not measured:
   earlier revision only. The encoder, statistics unit and governor have not
   been synthesized.
 - CI takes longer than the ten minutes aimed at for lint, test and elab,
-  mostly to build the Z = 64 simulators. The whole of `.ci/run` took 29 min 6 s
-  on a clean clone on this 8-core machine, close to the half hour aimed at,
-  before rows 25 and 34 moved to proofs (row 25's eqy proof takes about six
-  minutes of one mutant job).
+  mostly to build the Z = 64 simulators. The whole of `.ci/run`, coverage
+  included, took 27 min 32 s on a clean clone on this 8-core machine, within
+  the half hour aimed at, but with little margin.
 - Coverage counts procedural blocks only, so logic in `assign` statements is
   outside the figure. Four functional branch points and one line point are
   never reached, listed in [doc/coverage.rst](doc/coverage.rst).
