@@ -46,7 +46,7 @@ lost or duplicated.
 
 - ``lbuf`` (``btn_lbuf``). The wrapper numbers the frames of each stream at
   the slot take and keeps a record of every slot (free, taken, queued,
-  popped). The head of a stream's arrival FIFO must be valid exactly while a
+  popped) in ``btn_lbuf_record``, which ``btn_lbuf_sva`` uses as well. The head of a stream's arrival FIFO must be valid exactly while a
   complete frame of the stream waits, and it must carry the oldest such frame
   with its slot and the descriptor written with its last word. The ingress
   ports take only offered slots and write the five words of their frames in

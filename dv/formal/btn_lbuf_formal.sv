@@ -33,11 +33,6 @@ module btn_lbuf_formal
   localparam int SEQ_W = 4;
   localparam int DESC_W = $bits(frame_desc_t);
 
-  localparam logic [1:0] LIFE_FREE = 2'd0;
-  localparam logic [1:0] LIFE_TAKEN = 2'd1;
-  localparam logic [1:0] LIFE_QUEUED = 2'd2;
-  localparam logic [1:0] LIFE_POPPED = 2'd3;
-
   // RESET IN THE FIRST CYCLE ONLY
   logic started_r = 1'b0;
 
@@ -102,54 +97,58 @@ module btn_lbuf_formal
   );
 
   // RECORD OF EVERY SLOT
-  // Each port numbers the frames of its stream at the slot take.
-  logic        [      SLOTS-1:0][      1:0] life_r;
-  logic        [      SLOTS-1:0]            owner_r;
-  logic        [      SLOTS-1:0][SEQ_W-1:0] seq_r;
-  logic        [      SLOTS-1:0][      2:0] next_word_r;
-  frame_desc_t [      SLOTS-1:0]            desc_r;
-  logic        [NUM_STREAMS-1:0][SEQ_W-1:0] take_seq_r;
-  logic        [NUM_STREAMS-1:0][SEQ_W-1:0] done_seq_r;
-  logic        [NUM_STREAMS-1:0][SEQ_W-1:0] pop_seq_r;
   logic        [  NUM_PORTS-1:0]            granted;
+  logic        [      SLOTS-1:0]            slot_free;
+  logic        [      SLOTS-1:0]            slot_taken;
+  logic        [      SLOTS-1:0]            slot_queued;
+  logic        [      SLOTS-1:0]            slot_popped;
+  logic        [      SLOTS-1:0]            slot_owner;
+  logic        [      SLOTS-1:0][SEQ_W-1:0] slot_seq;
+  logic        [      SLOTS-1:0][      2:0] slot_next_word;
+  frame_desc_t [      SLOTS-1:0]            slot_desc;
+  logic        [NUM_STREAMS-1:0][SEQ_W-1:0] take_seq;
+  logic        [NUM_STREAMS-1:0][SEQ_W-1:0] done_seq;
+  logic        [NUM_STREAMS-1:0][SEQ_W-1:0] pop_seq;
+  logic        [NUM_STREAMS-1:0][OCC_W-1:0] held;
+  logic        [NUM_STREAMS-1:0][OCC_W-1:0] held_taken;
+  logic        [NUM_STREAMS-1:0][OCC_W-1:0] held_queued;
 
   assign granted = i_wr_valid & wr_ready;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      life_r     <= '0;
-      take_seq_r <= '0;
-      done_seq_r <= '0;
-      pop_seq_r  <= '0;
-    end else begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (i_alloc_take[port]) begin
-          life_r[alloc_slot[port]]      <= LIFE_TAKEN;
-          owner_r[alloc_slot[port]]     <= 1'(port);
-          seq_r[alloc_slot[port]]       <= take_seq_r[port];
-          next_word_r[alloc_slot[port]] <= '0;
-          take_seq_r[port]              <= take_seq_r[port] + 1'b1;
-        end
-        if (granted[port]) begin
-          next_word_r[i_wr_slot[port]] <= i_wr_word[port] + 1'b1;
-          if (wr_last[port]) begin
-            life_r[i_wr_slot[port]] <= LIFE_QUEUED;
-            desc_r[i_wr_slot[port]] <= i_wr_desc[port];
-            done_seq_r[port]        <= done_seq_r[port] + 1'b1;
-          end
-        end
-      end
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        if (i_head_pop[s]) begin
-          life_r[head_slot[s]] <= LIFE_POPPED;
-          pop_seq_r[s]         <= pop_seq_r[s] + 1'b1;
-        end
-      end
-      if (i_free) begin
-        life_r[i_free_slot] <= LIFE_FREE;
-      end
-    end
-  end
+  btn_lbuf_record #(
+      .NUM_PORTS(NUM_PORTS),
+      .SLOTS(SLOTS),
+      .SEQ_W(SEQ_W)
+  ) u_record (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_alloc_take(i_alloc_take),
+      .i_alloc_slot(alloc_slot),
+      .i_alloc_stream(alloc_stream),
+      .i_wr_granted(granted),
+      .i_wr_slot(i_wr_slot),
+      .i_wr_word(i_wr_word),
+      .i_wr_last(wr_last),
+      .i_wr_desc(i_wr_desc),
+      .i_head_pop(i_head_pop),
+      .i_head_slot(head_slot),
+      .i_free(i_free),
+      .i_free_slot(i_free_slot),
+      .o_free(slot_free),
+      .o_taken(slot_taken),
+      .o_queued(slot_queued),
+      .o_popped(slot_popped),
+      .o_owner(slot_owner),
+      .o_seq(slot_seq),
+      .o_next_word(slot_next_word),
+      .o_desc(slot_desc),
+      .o_take_seq(take_seq),
+      .o_done_seq(done_seq),
+      .o_pop_seq(pop_seq),
+      .o_held(held),
+      .o_held_taken(held_taken),
+      .o_held_queued(held_queued)
+  );
 
   // INGRESS RULES
   // A port takes only the slot offered to it and writes the five words of
@@ -162,10 +161,10 @@ module btn_lbuf_formal
           assume (alloc_valid[port]);
         end
         if (i_wr_valid[port]) begin
-          assume (life_r[i_wr_slot[port]] == LIFE_TAKEN);
-          assume (owner_r[i_wr_slot[port]] == 1'(port));
-          assume (seq_r[i_wr_slot[port]] == done_seq_r[port]);
-          assume (i_wr_word[port] == next_word_r[i_wr_slot[port]]);
+          assume (slot_taken[i_wr_slot[port]]);
+          assume (slot_owner[i_wr_slot[port]] == 1'(port));
+          assume (slot_seq[i_wr_slot[port]] == done_seq[port]);
+          assume (i_wr_word[port] == slot_next_word[i_wr_slot[port]]);
           assume (32'(i_wr_word[port]) < WORDS_PER_FRAME);
           assume (i_wr_desc[port].stream == 1'(port));
         end
@@ -184,7 +183,7 @@ module btn_lbuf_formal
         end
       end
       if (i_free) begin
-        assume (life_r[i_free_slot] == LIFE_POPPED);
+        assume (slot_popped[i_free_slot]);
       end
     end
   end
@@ -192,28 +191,11 @@ module btn_lbuf_formal
   // FIFO CONTENTS
   logic [NUM_STREAMS-1:0][SEQ_W-1:0] queued;
   logic [NUM_STREAMS-1:0][SEQ_W-1:0] open;
-  logic [NUM_STREAMS-1:0][OCC_W-1:0] held;
-  logic [NUM_STREAMS-1:0][OCC_W-1:0] held_taken;
-  logic [NUM_STREAMS-1:0][OCC_W-1:0] held_queued;
 
   always_comb begin
-    held        = '0;
-    held_taken  = '0;
-    held_queued = '0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      queued[s] = done_seq_r[s] - pop_seq_r[s];
-      open[s]   = take_seq_r[s] - done_seq_r[s];
-    end
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (life_r[slot] != LIFE_FREE) begin
-        held[owner_r[slot]] = held[owner_r[slot]] + 1'b1;
-      end
-      if (life_r[slot] == LIFE_TAKEN) begin
-        held_taken[owner_r[slot]] = held_taken[owner_r[slot]] + 1'b1;
-      end
-      if (life_r[slot] == LIFE_QUEUED) begin
-        held_queued[owner_r[slot]] = held_queued[owner_r[slot]] + 1'b1;
-      end
+      queued[s] = done_seq[s] - pop_seq[s];
+      open[s]   = take_seq[s] - done_seq[s];
     end
   end
 
@@ -245,10 +227,10 @@ module btn_lbuf_formal
         assert (write_ptr == read_ptr + PTR_W'(count));
         for (int k = 0; k < SLOTS; k++) begin
           if (k < 32'(count)) begin
-            assert (life_r[entry_slot[k]] == LIFE_QUEUED);
-            assert (owner_r[entry_slot[k]] == 1'(stream));
-            assert (seq_r[entry_slot[k]] == pop_seq_r[stream] + SEQ_W'(k));
-            assert (entry_desc[k] == desc_r[entry_slot[k]]);
+            assert (slot_queued[entry_slot[k]]);
+            assert (slot_owner[entry_slot[k]] == 1'(stream));
+            assert (slot_seq[entry_slot[k]] == pop_seq[stream] + SEQ_W'(k));
+            assert (entry_desc[k] == slot_desc[entry_slot[k]]);
           end
         end
       end
@@ -279,7 +261,7 @@ module btn_lbuf_formal
       // a slot is offered only while no frame owns it, and never to both ports
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (alloc_valid[port]) begin
-          assert (life_r[alloc_slot[port]] == LIFE_FREE);
+          assert (slot_free[alloc_slot[port]]);
         end
       end
       if (NUM_PORTS == 2) begin
@@ -292,10 +274,10 @@ module btn_lbuf_formal
       for (int s = 0; s < NUM_STREAMS; s++) begin
         assert (head_valid[s] == (queued[s] != '0));
         if (head_valid[s]) begin
-          assert (life_r[head_slot[s]] == LIFE_QUEUED);
-          assert (owner_r[head_slot[s]] == 1'(s));
-          assert (seq_r[head_slot[s]] == pop_seq_r[s]);
-          assert (head_desc[s] == desc_r[head_slot[s]]);
+          assert (slot_queued[head_slot[s]]);
+          assert (slot_owner[head_slot[s]] == 1'(s));
+          assert (slot_seq[head_slot[s]] == pop_seq[s]);
+          assert (head_desc[s] == slot_desc[head_slot[s]]);
         end
       end
 
@@ -306,26 +288,26 @@ module btn_lbuf_formal
 
       // helper invariants of the slot record
       for (int slot = 0; slot < SLOTS; slot++) begin
-        assert (u_lbuf.free_r[slot] == (life_r[slot] == LIFE_FREE));
-        if (life_r[slot] != LIFE_FREE) begin
-          assert (u_lbuf.slot_stream_r[slot] == owner_r[slot]);
-          assert ((NUM_PORTS == 2) || (owner_r[slot] == 1'b0));
+        assert (u_lbuf.free_r[slot] == slot_free[slot]);
+        if (!slot_free[slot]) begin
+          assert (u_lbuf.slot_stream_r[slot] == slot_owner[slot]);
+          assert ((NUM_PORTS == 2) || (slot_owner[slot] == 1'b0));
         end
-        if (life_r[slot] == LIFE_TAKEN) begin
-          assert (SEQ_W'(seq_r[slot] - done_seq_r[owner_r[slot]]) < open[owner_r[slot]]);
-          assert (32'(next_word_r[slot]) < WORDS_PER_FRAME);
-          if (seq_r[slot] != done_seq_r[owner_r[slot]]) begin
-            assert (next_word_r[slot] == '0);
+        if (slot_taken[slot]) begin
+          assert (SEQ_W'(slot_seq[slot] - done_seq[slot_owner[slot]]) < open[slot_owner[slot]]);
+          assert (32'(slot_next_word[slot]) < WORDS_PER_FRAME);
+          if (slot_seq[slot] != done_seq[slot_owner[slot]]) begin
+            assert (slot_next_word[slot] == '0);
           end
         end
-        if (life_r[slot] == LIFE_QUEUED) begin
-          assert (SEQ_W'(seq_r[slot] - pop_seq_r[owner_r[slot]]) < queued[owner_r[slot]]);
+        if (slot_queued[slot]) begin
+          assert (SEQ_W'(slot_seq[slot] - pop_seq[slot_owner[slot]]) < queued[slot_owner[slot]]);
         end
         for (int other = 0; other < SLOTS; other++) begin
-          if ((other != slot) && (life_r[slot] != LIFE_FREE) && (life_r[other] != LIFE_FREE)
-              && (life_r[slot] != LIFE_POPPED) && (life_r[other] != LIFE_POPPED)
-              && (owner_r[slot] == owner_r[other])) begin
-            assert (seq_r[slot] != seq_r[other]);
+          if ((other != slot) && !slot_free[slot] && !slot_free[other]
+              && !slot_popped[slot] && !slot_popped[other]
+              && (slot_owner[slot] == slot_owner[other])) begin
+            assert (slot_seq[slot] != slot_seq[other]);
           end
         end
       end
@@ -340,10 +322,10 @@ module btn_lbuf_formal
 `ifdef FORMAL_COVER
   always_comb begin
     if (i_rst_n) begin
-      cover (i_head_pop[0] && (pop_seq_r[0] == SEQ_W'(2)));
+      cover (i_head_pop[0] && (pop_seq[0] == SEQ_W'(2)));
       cover (i_head_pop[NUM_STREAMS-1] && (NUM_PORTS == 2));
       cover (held[0] + held[1] == OCC_W'(SLOTS));
-      cover (i_alloc_take[0] && (take_seq_r[0] == SEQ_W'(SLOTS)));
+      cover (i_alloc_take[0] && (take_seq[0] == SEQ_W'(SLOTS)));
       cover (waited_r[NUM_PORTS-1] && (NUM_PORTS == 2));
     end
   end

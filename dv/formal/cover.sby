@@ -33,7 +33,7 @@ core: cutpoint btn_core_formal/u_core.p4_flip btn_core_formal/u_core.p4_fail_r
 core: prep -top btn_core_formal
 stat: read_slang -D SYNTHESIS -D FORMAL_COVER btn_ram_1r1w.sv btn_stat_rmw.sv btn_stat_formal.sv --top btn_stat_formal
 stat: prep -top btn_stat_formal
-lbuf: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_ram_1r1w.sv btn_lbuf_fifo.sv btn_lbuf.sv btn_lbuf_formal.sv --top btn_lbuf_formal -GBUILD=1
+lbuf: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_ram_1r1w.sv btn_lbuf_fifo.sv btn_lbuf.sv btn_lbuf_record.sv btn_lbuf_formal.sv --top btn_lbuf_formal -GBUILD=1
 lbuf: prep -top btn_lbuf_formal
 
 [files]
@@ -64,4 +64,5 @@ btn_disp_formal.sv
 btn_ctab_formal.sv
 btn_core_formal.sv
 btn_stat_formal.sv
+btn_lbuf_record.sv
 btn_lbuf_formal.sv

@@ -10,8 +10,8 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-trx: read_slang -D SYNTHESIS btn_pkg.sv btn_ram_1r1w.sv btn_lbuf_fifo.sv btn_lbuf.sv btn_lbuf_formal.sv --top btn_lbuf_formal -GBUILD=0
-rx2: read_slang -D SYNTHESIS btn_pkg.sv btn_ram_1r1w.sv btn_lbuf_fifo.sv btn_lbuf.sv btn_lbuf_formal.sv --top btn_lbuf_formal -GBUILD=1
+trx: read_slang -D SYNTHESIS btn_pkg.sv btn_ram_1r1w.sv btn_lbuf_fifo.sv btn_lbuf.sv btn_lbuf_record.sv btn_lbuf_formal.sv --top btn_lbuf_formal -GBUILD=0
+rx2: read_slang -D SYNTHESIS btn_pkg.sv btn_ram_1r1w.sv btn_lbuf_fifo.sv btn_lbuf.sv btn_lbuf_record.sv btn_lbuf_formal.sv --top btn_lbuf_formal -GBUILD=1
 prep -top btn_lbuf_formal
 
 [files]
@@ -19,4 +19,5 @@ prep -top btn_lbuf_formal
 ../../rtl/btn_ram_1r1w.sv
 ../../rtl/btn_lbuf_fifo.sv
 ../../rtl/btn_lbuf.sv
+btn_lbuf_record.sv
 btn_lbuf_formal.sv
