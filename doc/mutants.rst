@@ -217,11 +217,18 @@ rules:
   guard is asserted like the rest, so a wrong guard fails the proof.
 
 Row 25 (``>`` to ``>=`` at ``MAG_MAX`` in the saturation of ``p1_mag``)
-is proved by eqy at ``Z=4,SLOTS=2``. With ``depth 2`` every one of the 317
-partitions passed in 347 s, and the largest, ``u_app.app_r``, took 40 s.
-The sby strategy is run at depth 2, because a pass at any depth is a proof
-and the APP array partition did not finish within 600 s at depth 8 with four
-slots.
+is proved by eqy at ``Z=4,SLOTS=2``. The sby strategy is run at depth 2,
+because a pass at any depth is a proof and the APP array partition did not
+finish within 600 s at depth 8 with four slots.
+
+The mutated module is read with its hierarchy kept, and every module below
+it becomes a black box in both designs. These modules are the same text in
+the two trees, so the proof only has to show that the pins of each box carry
+the same values. On this machine, with two jobs, the flat proof of row 25
+took 357 s over 317 partitions and the proof with black boxes 189 s over 105
+partitions. The flat proof ran past its 600 s limit on a slower CI machine.
+A copy of row 25 with the bound moved to ``MAG_MAX - 2``, which is not
+equivalent, fails the proof with black boxes at partition ``p1_mag``.
 
 A design that fails to flatten, holds a latch or a flop on another clock
 edge, or whose state does not pair up by name stops the proof with an

@@ -555,9 +555,13 @@ def eqy_job(job, gold, gate, out, args, stop):
         if re.search(rf"\bparameter\s+\w+\s+{name}\b", source):
             params.append(f"-G{name}={value}")
 
+    # Every module below the mutated one is the same text in both trees, so
+    # it is kept as a black box. eqy then proves the pins of each box equal
+    # instead of its contents, which halves the proof time of a core row.
     def read(tree):
         files = " ".join(str(path) for path in build_files(tree))
-        return (f"read_slang -D SYNTHESIS {files} --top {module} {' '.join(params)}\n"
+        return (f"read_slang -D SYNTHESIS {files} --top {module} {' '.join(params)} --keep-hierarchy\n"
+                f"hierarchy -top {module}\nblackbox =* ={module} %d\n"
                 f"prep -top {module}\nmemory_map\nopt_clean\n")
     # Only the sby strategy is used. The sat strategy passed a register whose
     # reset value was changed (rows 1 and 6, which the tests kill).
