@@ -229,6 +229,8 @@ took 357 s over 317 partitions and the proof with black boxes 189 s over 105
 partitions. The flat proof ran past its 600 s limit on a slower CI machine.
 A copy of row 25 with the bound moved to ``MAG_MAX - 2``, which is not
 equivalent, fails the proof with black boxes at partition ``p1_mag``.
+Proof rows are started right after the baselines, ahead of the simulated
+rows, so that their time overlaps the row builds.
 
 A design that fails to flatten, holds a latch or a flop on another clock
 edge, or whose state does not pair up by name stops the proof with an

@@ -828,7 +828,10 @@ def run(args):
         problems.append("core vectors could not be generated")
         runnable = []
     else:
-        runnable = baselines + [job for job in jobs if job.verdict is None]
+        # Proofs wait for no baseline and run longest, so they start next.
+        waiting = [job for job in jobs if job.verdict is None]
+        runnable = (baselines + [job for job in waiting if job.suite in PROOFS]
+                    + [job for job in waiting if job.suite not in PROOFS])
     stop = threading.Event()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(do_job, job, args, stop) for job in runnable]
