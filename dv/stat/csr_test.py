@@ -15,6 +15,7 @@ DISP_WEIGHT, RSV_LBUF, RSV_CORE, RSV_ROB = 0x54, 0x58, 0x5C, 0x60
 STAT_SNAP, WIN_CFG, WIN_MEAN0, WIN_MEAN1 = 0x64, 0x68, 0x6C, 0x70
 STAT = 0x1000
 Z, SLOTS, ROB_DEPTH = 16, 4, 72
+STAT_WAITS = 2  # the stand-in answers as the statistics unit does
 
 # Inputs of the testbench's register block
 LBUF_VALUE = 1 | 2 << 8 | 3 << 16
@@ -177,6 +178,7 @@ def commands(seed, model):
     locals_ = sorted(set(model.values) | model.read_only)
     for addr in locals_ + [CT_WSEL, COMMIT_STS, STAT, STAT + 0x7F0, STAT + 0x430]:
         cmds.append(("R", addr, 0, -1))
+    cmds.append(("RSTR", STAT + 0x448, 0, -1))
     for _ in range(300):
         roll = rng.random()
         if roll < 0.55:
@@ -258,6 +260,8 @@ def check(cmds, log_path, model):
             failures.append(f"{where}: data {got_data:08x}, expected {expected_data:08x}")
         if waits and not may_wait:
             failures.append(f"{where}: {waits} wait states, expected none")
+        if not write and not err and STAT <= addr < STAT + 0x800 and waits != STAT_WAITS:
+            failures.append(f"{where}: {waits} wait states, expected {STAT_WAITS}")
         if got_snap != snap or got_next != next_abort:
             failures.append(f"{where}: snapshot {got_snap} abort_next {got_next}, expected "
                             f"{snap} {next_abort}")
