@@ -179,6 +179,7 @@ def commands(seed, model):
     for addr in locals_ + [CT_WSEL, COMMIT_STS, STAT, STAT + 0x7F0, STAT + 0x430]:
         cmds.append(("R", addr, 0, -1))
     cmds.append(("RSTR", STAT + 0x448, 0, -1))
+    cmds.append(("W", ING_ABORT, 5, -1))
     for _ in range(300):
         roll = rng.random()
         if roll < 0.55:
@@ -239,7 +240,7 @@ def check(cmds, log_path, model):
         if write:
             err, may_wait, snap = model.write(addr, data, extra if extra >= 0 else None)
             expected_data = data
-            next_abort = data & 3 if addr == ING_ABORT else 0
+            next_abort = data & 3 if addr == ING_ABORT and not err else 0
         else:
             expected_data, err, may_wait = model.read(addr)
             snap, next_abort = 0, 0
