@@ -317,7 +317,11 @@ module btn_stat
       // in the cycle of a WIN_CFG write completes its window under the old
       // length before the restart clears the sum.
       always_ff @(posedge i_clk) begin
-        log2n_r <= i_win_log2n[s];
+        if (!i_rst_n) begin
+          log2n_r <= WIN_LOG2_W'(WIN_LOG2_RESET);
+        end else begin
+          log2n_r <= i_win_log2n[s];
+        end
       end
 
       assign frame       = frame_valid_r[s];
