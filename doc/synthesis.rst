@@ -24,7 +24,8 @@ Runs
    * - ``make synth-core SYN_Z=16``
      - ``btn_core`` or one of its modules (``SYN_TOP``) on its own
    * - ``make synth-units``
-     - ``btn_disp``, ``btn_rob``, ``btn_ctab`` and ``btn_csr`` at Z = 64
+     - ``btn_disp``, ``btn_rob``, ``btn_ctab``, ``btn_csr`` and ``btn_stat``
+       at Z = 64
 
 Each run writes ``timing.rpt`` and ``summary.txt`` in its build folder. The
 summary holds the worst slack per clock, the cell and macro counts, and the
@@ -151,3 +152,78 @@ earlier attempt of the same step was ended by the out-of-memory killer at
 apart and time the linked netlist in OpenSTA. The top has not been run on
 the macros yet, because it needs the core's port model, and the unit runs of
 ``make synth-units`` have not been repeated on the macros either.
+
+Statistics unit and register block
+-----------------------------------
+
+``btn_stat`` and ``btn_csr`` are run with the unit flow at Z = 64, on their
+own, with the same constraints as the other units. ``make synth-units``
+builds them as RX2, and ``make synth-units SYN_UNITS="btn_stat btn_csr"``
+runs only these two. The TRX build of ``btn_stat`` differs, because stream 1
+counts encoded frames and has no window, so we also run
+``sh syn/units/run.sh btn_stat 64 0 FOLDER``. In ``btn_csr`` the build only
+changes the ID value.
+
+Each bank of the frame counters (16 entries of twelve 32-bit counters) maps
+to six ``fakeregfile_64x64`` tiles, which gives 24 macros in ``btn_stat``.
+The backpressure counters (16 x 32 bits per bank) and the stale flags stay
+in flops. ``btn_csr`` has no RAM.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Build
+     - Worst slack
+     - TNS
+     - Cells
+     - Macros
+     - Synthesis time
+   * - ``btn_stat``
+     - RX2
+     - 961.7 ps
+     - 0
+     - 26,942
+     - 24
+     - 1 min 13 s
+   * - ``btn_stat``
+     - TRX
+     - 961.7 ps
+     - 0
+     - 25,559
+     - 24
+     - 1 min 9 s
+   * - ``btn_csr``
+     - RX2
+     - 675.2 ps
+     - 0
+     - 8,627
+     - 0
+     - 31 s
+   * - ``btn_csr``
+     - TRX
+     - 676.9 ps
+     - 0
+     - 8,530
+     - 0
+     - 31 s
+
+Peak memory was 0.2 GB in every run. The worst paths start at inputs that
+carry 750 ps of external delay:
+
+- In ``btn_stat`` it is the stall-cycle count of a port, from TREADY through
+  the 32-bit increment into ``stall_count_r``.
+- In ``btn_csr`` it runs from ``i_win_mean`` to ``o_prdata``. This is the
+  read of a transfer taken in reset, which is answered from the registers in
+  its response cycle, so the read multiplexer sits between the pins. The
+  ING_ABORT look-ahead to ``o_abort_next`` follows at 685.6 ps.
+
+Inside ``btn_stat`` the worst register path is the update stage of the
+frame counters. It compares the addresses of the stages for forwarding,
+selects the old word and adds the increment (1,164.7 ps of slack in RX2 and
+1,321.8 ps in TRX). From a macro output the same stage has 1,491.4 ps. In
+``btn_csr`` the read multiplexer of the setup cycle, from ``i_paddr`` to
+``prdata_r``, has 1,234.5 ps, and the worst register path is the 32-bit
+LEN_ERR counter with 1,889.5 ps. No pipelining was needed, so every latency
+of the statistics and the registers is unchanged. These are netlist figures
+before placement, without wires or fanout buffering.

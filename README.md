@@ -141,8 +141,9 @@ Targets missed or not measured:
   `make synth` has produced no core or top timing report, and nothing has
   been timed on the RAM macros. See [doc/synthesis.rst](doc/synthesis.rst).
 - The top with black-box cores at Z = 64 was timed (940 ps of slack) on an
-  earlier revision only. The encoder, statistics unit and governor have not
-  been synthesized.
+  earlier revision only. The encoder and governor have not been
+  synthesized. The statistics unit meets the 2.5 ns clock on its own at
+  Z = 64 with 961.7 ps of slack before placement.
 - CI takes longer than the ten minutes aimed at for lint, test and elab,
   mostly to build the Z = 64 simulators. The whole of `.ci/run`, coverage
   included, took 27 min 32 s on a clean clone on this 8-core machine, within
