@@ -370,6 +370,8 @@ module btn_csr
   // the code table or the statistics acknowledge. A local transfer selected in
   // the last reset cycle is answered in the first cycle after reset, with the
   // read taken from the registers in that cycle, which hold their reset values.
+  // A STAT read selected in the last reset cycle raises its request in the
+  // first cycle after reset, so it keeps its two wait states.
   logic                  take;
   logic                  ct_ack;
   logic                  st_ack;
@@ -396,7 +398,7 @@ module btn_csr
       pslverr_r     <= reset_take && local_err;
       prdata_r      <= '0;
       ct_req_r      <= 1'b0;
-      st_req_r      <= 1'b0;
+      st_req_r      <= i_psel && st_forward;
       reset_take_r  <= reset_take;
       local_write_r <= reset_take && i_pwrite && !local_err;
     end else begin
@@ -460,10 +462,16 @@ module btn_csr
   assign o_st_counter = addr_r[STAT_COUNTER_LSB+:STAT_COUNTER_W];
 
   // The ingress needs an abort one cycle ahead to hold its registered TREADY
-  // low in the access cycle, so this decode comes straight from the pins.
+  // low in the access cycle, so this decode comes straight from the pins. It
+  // repeats the strobe and reserved-bit checks, because a refused write must
+  // not stall a port, which would add a BACKPRESSURE cycle.
+  logic abort_ok;
+
+  assign abort_ok = i_psel && !i_penable && i_pwrite && (i_paddr == REG_ING_ABORT)
+      && (i_pstrb == 4'hF) && !(|(i_pwdata & ~STREAM_WRITABLE));
+
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_abort_next
-    assign o_abort_next[s] = i_psel && !i_penable && i_pwrite && (i_paddr == REG_ING_ABORT)
-        && i_pwdata[s];
+    assign o_abort_next[s] = abort_ok && i_pwdata[s];
   end
 
   // LOCAL WRITES
@@ -625,6 +633,7 @@ module btn_csr
       end
     end
   end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   if (NUM_CORES > FIELD_W || LBUF_OCC_W > FIELD_W || ROB_OCC_W > FIELD_W) begin : g_size_check
