@@ -62,6 +62,11 @@ SETS = {
         kinds={"awgn": 0.75, "clean": 0.15, "erasure": 0.05, "saturated": 0.05},
         early_term=0.6, max_iter=(1, 8), shorten=0.4, punct=0.4,
         unload_delay=30, load_gap=6, limit_mode=2, junk_order=1, resets=0),
+    "clamp": dict(
+        frames=(40, 20), codes=ALL_CODES, cycle=True,
+        kinds={"ones": 0.8, "clean": 0.2}, early_term=0.0,
+        max_iter=(8, 8), shorten=0.0, punct=0.3,
+        unload_delay=0, load_gap=0, limit_mode=0, junk_order=0, resets=0),
 }
 
 
@@ -100,6 +105,9 @@ def channel_llrs(code, kind, shorten, punct, ebn0, rng):
         return np.zeros(count, np.int64)
     if kind == "saturated":
         return np.where(rng.integers(0, 2, count) == 1, -15, 15)
+    if kind == "ones":
+        tx_bits, _ = fixed.encode(code, np.ones(code.k - shorten, np.uint8), shorten, punct)
+        return np.where(tx_bits == 1, -15, 15)
     info = rng.integers(0, 2, code.k - shorten, dtype=np.uint8)
     tx_bits, _ = fixed.encode(code, info, shorten, punct)
     if kind == "clean":
