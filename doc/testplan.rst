@@ -125,6 +125,17 @@ abort               A source stops mid-frame while a commit is pending.
                     ING_ABORT: the frame is delivered with len_err, the commit
                     lands and the old bank opens. An abort of a frame being
                     dropped for its header.
+abort_tail          On every port in turn, a frame with TLAST on its first
+                    beat, then a good frame that stops without TLAST after
+                    two or three beats. Those beats wait in the port while
+                    the first frame's zero words are written, and ING_ABORT
+                    is written as soon as the last one is accepted. Both
+                    frames are delivered with len_err, then two good frames
+                    follow. LEN_ERR counts both per round, HDR_DROP stays 0
+                    and ING_ABORT reads 0.
+abort_held          As abort_tail with the aborted frame stopping after one
+                    beat, which is held in the word builder behind the first
+                    frame when the abort lands.
 reset               Reset in mid-traffic, an APB access and a first LLR beat
                     in the first cycle after reset, reset values after
                     traffic, reset during a CT_DATA write with frames in

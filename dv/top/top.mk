@@ -16,7 +16,7 @@ TOPTB_TESTS ?= regs rates
 
 # TEST LISTS
 # Each build and Z has a list that is expected to pass and a list of known failures
-TOPTB_Z16_TESTS := regs rates rates_noet rates_gaps hdr_err len_err abort reset \
+TOPTB_Z16_TESTS := regs rates rates_noet rates_gaps hdr_err len_err abort abort_tail abort_held reset \
   dispatch_stall dispatch_stall_910 rob_peak w3 reload commit_wait two_offsets sparse \
   commit_switch erasure throughput hdr_port irq park_toggle reset_busy reset_first \
   reset_first_setup init_states commit_mid core_turn

@@ -1326,6 +1326,84 @@ def t_core_turn(tb):
     tb.end()
 
 
+class CutAt:
+    """The bench's generator, except that a frame's next cut point is the given beat count."""
+
+    def __init__(self, rng, beats):
+        self.rng = rng
+        self.beats = beats
+
+    def integers(self, low, high=None, size=None, **kwargs):
+        # Bench.frame draws the cut of an early TLAST or an abort as integers(1, beats)
+        if self.beats is not None and low == 1 and size is None:
+            if not 1 <= self.beats < high:
+                raise ValueError(f"a cut after {self.beats} beats needs a longer frame")
+            beats, self.beats = self.beats, None
+            return beats
+        return self.rng.integers(low, high, size, **kwargs)
+
+    def __getattr__(self, name):
+        return getattr(self.rng, name)
+
+
+def cut_frame(tb, port, entry, error, beats, **kwargs):
+    """A frame whose early TLAST or abort falls after the given number of beats."""
+    rng = tb.rng
+    tb.rng = CutAt(rng, beats)
+    try:
+        tb.frame(port, entry, error=error, **kwargs)
+        if tb.rng.beats is not None:
+            raise ValueError("the frame drew no cut point")
+    finally:
+        tb.rng = rng
+
+
+def abort_behind_tail(tb, cuts):
+    """Abort a good frame while its beats wait behind the tail of a one-beat frame.
+
+    A frame that ends after one beat still fills five buffer words, and the
+    next frame's beats wait in the ingress while the zero words are written.
+    The abort write follows the last beat sent, so it lands in that wait.
+    """
+    standard_setup(tb)
+    tb.write(IRQ_STATUS, 0x3F)
+    counts = [0, 0]
+    for port in range(tb.ports):
+        stream = tb.port_stream(port)
+        for beats in cuts:
+            tb.note(f"port {port}: abort after {beats} beats behind a one-beat frame")
+            tb.hold(port)
+            cut_frame(tb, port, int(tb.rng.integers(0, 4)), "early", 1, ebn0=3.5)
+            cut_frame(tb, port, int(tb.rng.integers(0, 4)), "abort", beats, ebn0=3.5)
+            tb.release(port)
+            tb.wait_sent(port)
+            tb.write(ING_ABORT, 1 << stream)
+            counts[stream] += 2
+
+            tb.hold(port)
+            tb.frame(port, int(tb.rng.integers(0, 16)), "awgn", 3.5)
+            tb.frame(port, int(tb.rng.integers(0, 16)), "awgn", 3.5)
+            tb.release(port)
+            tb.wait_sent(port)
+            tb.wait_out(stream)
+    tb.end()
+    for s in streams(tb):
+        tb.read(LEN_ERR[s], counts[s])
+        tb.read(HDR_DROP[s], 0)
+    tb.read(IRQ_STATUS, sum(1 << (2 + s) for s in streams(tb)), 0x3F)
+    tb.read(ING_ABORT, 0)
+
+
+def t_abort_tail(tb):
+    """The aborted frame's last beats are still queued at the port when the abort lands."""
+    abort_behind_tail(tb, (2, 3, 2, 3))
+
+
+def t_abort_held(tb):
+    """The aborted frame's only beat waits in the word builder, not yet taken, at the abort."""
+    abort_behind_tail(tb, (1, 1, 1))
+
+
 TESTS = {
     "regs": t_regs,
     "rates": t_rates,
@@ -1349,6 +1427,8 @@ TESTS = {
     "init_states": t_init_states,
     "commit_mid": t_commit_mid,
     "core_turn": t_core_turn,
+    "abort_tail": t_abort_tail,
+    "abort_held": t_abort_held,
     "throughput_long": t_throughput_long,
     "egress_alt": t_egress_alt,
     "egress_alt_stagger": t_egress_alt_stagger,
