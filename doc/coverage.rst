@@ -132,9 +132,27 @@ in ``btn_top``                  loops are empty.
 ``frame_index`` in              Called only with constant counters below
 ``btn_stat``                    ``STAT_BACKPRESSURE``, so its second arm is
                                 never taken.
+The clamp arms of ``saturate``  Reached, but never counted by the tool (see
+in ``btn_core``                 below).
 ==============================  ================================================
 
 An unhit point is never excluded only because no test reaches it.
+
+Verilator 5.052 never counts a point of an ``if`` arm that ends in a
+``return`` inside a function, and both clamp arms of ``saturate`` are written
+that way. We compiled a small module holding the same function with
+``--coverage-line`` and called it with -143, -128 and 143. It returned -127,
+-127 and 127, and both arms read 0. Written with a result variable and one
+``return``, the same function counted one call in the positive arm and two in
+the negative one.
+
+The clamps themselves are reached. The model saturates an APP sum below -127
+in every core set, and the ``clamp`` set (all-ones information words at LLR
+magnitude 15, eight iterations) does so 17,231 times at Z = 16. We also ran a
+copy of the model in which such a sum keeps its low eight bits instead. It
+changed 157 of the 320 iteration records of the set at Z = 16, so the set
+fails on a core whose negative clamp wraps. When ``saturate`` is rewritten with
+a single ``return``, the exclusion entry goes with it.
 
 Cover points
 ------------
