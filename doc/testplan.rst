@@ -346,7 +346,8 @@ cover properties listed in ``dv/coverage/cover_points.txt``.
 - An egress stall of at least 150 cycles, a TKEEP check on a partial last beat,
   a frame gap of up to 11 cycles.
 - Every length-error kind, every header-error kind, an abort in a good and in a
-  dropped frame.
+  dropped frame, and an abort while the good frame's last beats still wait in
+  the port or in the word builder.
 - A commit landing between frames, at a TLAST, and after an abort, and a
   commit pending while a first beat waits.
 - Two offsets in flight at once, the sparse and weight-3 codes, a code reload
