@@ -150,8 +150,8 @@ The clamps themselves are reached. At Z = 16 the model saturates an APP sum
 below -127 in every core set, and the ``clamp`` set (all-ones information
 words at LLR magnitude 15, eight iterations) does so 17,231 times. We also ran
 a copy of the model in which such a sum keeps its low eight bits instead. It
-changed 157 of the set's 320 iteration records, so the set fails on a core
-whose negative clamp wraps. When ``saturate`` is rewritten with
+changed the decoded bits and the status of 22 of the set's 40 frames, so the
+set fails on a core whose negative clamp wraps. When ``saturate`` is rewritten with
 a single ``return``, the exclusion entry goes with it.
 
 Cover points
