@@ -248,12 +248,13 @@ class Bench:
         return llrs
 
     def frame(self, port, entry, kind="awgn", ebn0=3.0, gap=0, beat_gap=0, error=None,
-              stream=None, llrs=None, pause=None, token=None):
+              stream=None, llrs=None, pause=None, token=None, cut=None):
         """Queue one frame on a port and its expected egress frame.
 
         error is None or one of early, late, keep_mid, keep_last, keep_extra,
-        abort (the frame stops without TLAST after some beats). pause is
-        (beat, cycles), an idle stretch before that beat.
+        abort (the frame stops without TLAST after some beats). cut sets the
+        number of beats sent by early and abort, drawn at random otherwise.
+        pause is (beat, cycles), an idle stretch before that beat.
         """
         own = self.port_stream(port)
         tuser_stream = own if stream is None else stream
@@ -282,8 +283,11 @@ class Bench:
             keep = full_keep if b < beats - 1 else last_keep
             sent.append([data, keep, b == beats - 1])
         len_err = error is not None
+        if error in ("early", "abort"):
+            if cut is not None and not 1 <= cut < beats:
+                raise ValueError(f"a cut after {cut} beats needs a longer frame")
+            stop = int(self.rng.integers(1, beats)) if cut is None else cut
         if error == "early":
-            stop = int(self.rng.integers(1, beats))
             sent = sent[:stop]
             sent[-1][2] = True
         elif error == "late":
@@ -302,7 +306,6 @@ class Bench:
             else:
                 sent[-1][1] = (last_keep << 1) | 1
         elif error == "abort":
-            stop = int(self.rng.integers(1, beats))
             sent = sent[:stop]
             sent[-1][2] = False
 

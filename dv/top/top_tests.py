@@ -1326,38 +1326,6 @@ def t_core_turn(tb):
     tb.end()
 
 
-class CutAt:
-    """The bench's generator, except that a frame's next cut point is the given beat count."""
-
-    def __init__(self, rng, beats):
-        self.rng = rng
-        self.beats = beats
-
-    def integers(self, low, high=None, size=None, **kwargs):
-        # Bench.frame draws the cut of an early TLAST or an abort as integers(1, beats)
-        if self.beats is not None and low == 1 and size is None:
-            if not 1 <= self.beats < high:
-                raise ValueError(f"a cut after {self.beats} beats needs a longer frame")
-            beats, self.beats = self.beats, None
-            return beats
-        return self.rng.integers(low, high, size, **kwargs)
-
-    def __getattr__(self, name):
-        return getattr(self.rng, name)
-
-
-def cut_frame(tb, port, entry, error, beats, **kwargs):
-    """A frame whose early TLAST or abort falls after the given number of beats."""
-    rng = tb.rng
-    tb.rng = CutAt(rng, beats)
-    try:
-        tb.frame(port, entry, error=error, **kwargs)
-        if tb.rng.beats is not None:
-            raise ValueError("the frame drew no cut point")
-    finally:
-        tb.rng = rng
-
-
 def abort_behind_tail(tb, cuts):
     """Abort a good frame while its beats wait behind the tail of a one-beat frame.
 
@@ -1373,8 +1341,8 @@ def abort_behind_tail(tb, cuts):
         for beats in cuts:
             tb.note(f"port {port}: abort after {beats} beats behind a one-beat frame")
             tb.hold(port)
-            cut_frame(tb, port, int(tb.rng.integers(0, 4)), "early", 1, ebn0=3.5)
-            cut_frame(tb, port, int(tb.rng.integers(0, 4)), "abort", beats, ebn0=3.5)
+            tb.frame(port, int(tb.rng.integers(0, 4)), ebn0=3.5, error="early", cut=1)
+            tb.frame(port, int(tb.rng.integers(0, 4)), ebn0=3.5, error="abort", cut=beats)
             tb.release(port)
             tb.wait_sent(port)
             tb.write(ING_ABORT, 1 << stream)
