@@ -80,8 +80,12 @@ tiles, and the smaller macro on a tie. Its write mask is tied high.
      - 40 x 480
      - ``fakeram7_64x256``
      - 2
+   * - Statistics frame counters (four banks)
+     - 16 x 384
+     - ``fakeregfile_64x64``
+     - 6
 
-At Z = 64 this gives 24 macros per core and 140 in the rest of the block.
+At Z = 64 this gives 24 macros per core and 164 in the rest of the block.
 At Z = 4 the check-message banks (20 x 188) stay in flops.
 
 The wrappers keep their contract with the macros in place. A read returns

@@ -138,8 +138,9 @@ Targets missed or not measured:
   iterations, so threshold tuning alone cannot reach the target.
 - The whole core has not been synthesized at Z = 64. Two attempts ran out of
   memory or time (the last stopped in technology mapping at 10.8 GB), so
-  `make synth` has produced no core or top timing report, and nothing has
-  been timed on the RAM macros. See [doc/synthesis.rst](doc/synthesis.rst).
+  `make synth` has produced no core or top timing report. Of the units on
+  RAM macros only the statistics unit has been timed. See
+  [doc/synthesis.rst](doc/synthesis.rst).
 - The top with black-box cores at Z = 64 was timed (940 ps of slack) on an
   earlier revision only. The encoder and governor have not been
   synthesized. The statistics unit meets the 2.5 ns clock on its own at
