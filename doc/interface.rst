@@ -356,7 +356,10 @@ dispatcher takes W_0 frames of stream 0, then W_1 frames of stream 1, and so
 on. A stream whose frame cannot be dispatched is passed over and loses the
 rest of its turn, so the policy is work-conserving. While both streams have
 frames waiting, stream s therefore gets at least W_s / (W_0 + W_1) of the
-dispatches that the resources allow.
+dispatches that the resources allow. With both ports loaded and the buffer
+full, a stream keeps frames buffered for its turns only through its buffer
+reserve (below), because a stream with no complete frame in the buffer at a
+decision is passed over.
 
 Each stream also has a reserve of buffer slots, core slots and reorder-buffer
 entries (RSV_LBUF, RSV_CORE, RSV_ROB). Stream s may take a free unit of a
@@ -365,11 +368,12 @@ stream o, which is max(0, R_o - U_o) while o has a frame waiting for that
 resource and 0 otherwise. U_o is the number of units that o holds, and R_o
 the reserve, except that a core-slot reserve counts at most half of the slots
 of unparked cores (rounded down), so parking can never leave both streams
-blocked. A stream waits for a buffer slot while its port offers a first beat,
-and for a core slot or an entry while it has a frame in the buffer. A port in
-the middle of a frame is not waiting, so its stream's buffer reserve does not
-hold slots back for its next frame. In TRX the weights and reserves have no
-effect.
+blocked. A stream waits for a buffer slot while its port offers a first beat
+or has a frame in progress, and for a core slot or an entry while it has a
+frame in the buffer. The buffer reserve therefore also holds slots back for
+the next frame of a port that is still receiving one, and only a port between
+frames with TVALID low leaves its reserve to the other stream. In TRX the
+weights and reserves have no effect.
 
 Iteration governor
 ~~~~~~~~~~~~~~~~~~

@@ -37,7 +37,7 @@ module btn_ing
     output logic o_hdr_err,
     output logic o_len_err,
 
-    // FIRST BEAT OFFERED BETWEEN FRAMES
+    // WAIT FOR A BUFFER SLOT
     output logic o_first_wait,
 
     // LBUF SLOT ALLOCATION
@@ -305,7 +305,11 @@ module btn_ing
 
   // FRAME EVENTS
   assign o_in_frame   = (state_r != PORT_IDLE) || i_llr_tvalid;
-  assign o_first_wait = (state_r == PORT_IDLE) && i_llr_tvalid;
+
+  // A port keeps its stream's buffer reserve through a frame in progress, so
+  // the slot for its next first beat is held back while this frame is written.
+  assign o_first_wait = o_in_frame;
+
   assign o_frame_end  = (accept && i_llr_tlast) || closing;
   assign o_alloc_take = pop && fifo_first_r[fifo_rd_r];
   assign o_ref_inc    = good_start;
