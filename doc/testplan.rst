@@ -547,8 +547,7 @@ Results
 We ran every test of these lists at Z = 16 on both builds, and
 ``gov_load`` and ``gov_load_long`` on TRX at Z = 64, with simulators built
 from the design with the governor, the weighted round robin, the reserves and
-the encoder merged. Every test passed except ``wrr_share`` and
-``gov_load_long``.
+the encoder merged. Every test passed except ``gov_load_long``.
 
 =============  ========  ====================================================
 Test           Build     Figures
@@ -569,6 +568,10 @@ gov_stall      TRX       GOV_STS 8 and ROB_OCC 72 at the end of both stalls,
 gov_inflight   TRX       34 frames checked at an exact boundary
 gov_rx2_mix    RX2       Stream 0 cut in 2 of 400 frames (0.5%), stream 1 in
                          245
+wrr_share      RX2       Weights 3 and 1 give stream 0 210 of 281 frames
+                         (74.7%), and weights 1 and 3 give stream 1 213 of
+                         284 (75.0%). LBUF_OCC reads 8 and 7 slots for
+                         streams 0 and 1 at the end of both windows
 rsv_park       RX2       106 and 105 frames delivered with four cores parked,
                          26 and 23 with seven
 park_oldest    RX2       ROB_OCC 72 and 16 buffer slots held while the parked
@@ -584,18 +587,7 @@ reconfig       TRX       No TREADY low cycle, latency at most 170 cycles
 Known failures of these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-==========  ======  ==========================================================
-Test        Build   Seen at Z = 16
-==========  ======  ==========================================================
-wrr_share   RX2     With the governor off, both streams waiting at the cap
-                    and the core and ROB reserves at 0, weights 3 and 1 give
-                    stream 0 176 of 281 frames (63%), and weights 1 and 3
-                    give stream 1 177 of 284. LBUF_OCC then shows the stream
-                    of weight 3 holding 1 buffer slot and the other 14, with
-                    RSV_LBUF at 8.
-==========  ======  ==========================================================
-
-``gov_load_long`` (the governor target, outside CI) fails at Z = 64 on TRX.
-The 2,000 frames at 3.95 dB pass with no TREADY low cycle, but 174 of them
-(8.70%) are cut, against fewer than 1%, with the reset values of GOV_THR and
-GOV_LIM.
+No test of these lists is a known failure. ``gov_load_long`` (the governor
+target, outside CI) fails at Z = 64 on TRX. The 2,000 frames at 3.95 dB pass
+with no TREADY low cycle, but 174 of them (8.70%) are cut, against fewer than
+1%, with the reset values of GOV_THR and GOV_LIM.

@@ -134,11 +134,8 @@ TOPTB_SCHED16_TESTS := gov_load gov_overload gov_stall park_oldest park_all reco
 TOPTB_SCHED_TRX_ONLY := gov_inflight
 TOPTB_SCHED_RX2_ONLY := gov_rx2_mix wrr_share rsv_park mixed_core
 TOPTB_SCHED64_TESTS := gov_load
-# wrr_share: with both streams waiting at the cap and the core and ROB reserves
-# at 0, the stream of weight 3 gets 62% of the frames instead of at least 75%,
-# while LBUF_OCC shows it holding 1 buffer slot and the other stream 14.
 TOPTB_SCHED_TRX16_FAIL ?=
-TOPTB_SCHED_RX216_FAIL ?= wrr_share
+TOPTB_SCHED_RX216_FAIL ?=
 TOPTB_SCHED_TRX64_FAIL ?=
 TOPTB_SCHED_RX264_FAIL ?=
 TOPTB_SCHED_TRX16 = $(filter-out $(TOPTB_SCHED_TRX16_FAIL),$(TOPTB_SCHED16_TESTS) \

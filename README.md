@@ -151,18 +151,15 @@ Targets missed or not measured:
   outside the figure. Four functional branch points and one line point are
   never reached, listed in [doc/coverage.rst](doc/coverage.rst).
 
-Failing tests kept in the suite (`make toptb-known-fail`):
-
-- `wrr_share` (RX2, Z = 16): with weights 3 and 1 and both streams loaded,
-  the heavier stream gets 63% of dispatches instead of at least 75%. Its port
-  is between frames only briefly, so the other stream fills the buffer.
+No top-level test is a known failure at present (`make toptb-known-fail`
+runs the empty lists).
 
 Weaknesses found by review:
 
 - With the reset thresholds only one RX2 stream can reach a governor step
   when both are overloaded, because the two share 16 buffer slots.
-- A stream's buffer reserve protects only a port that offers a first beat,
-  not one in the middle of a frame.
+- A port whose source pauses in the middle of a frame keeps its stream's
+  buffer reserve from the other stream until the frame ends.
 - The ROB starts one unload per core start-to-beat latency plus one (four
   cycles), which leaves 25% headroom over the arrival rate.
 - Assertions that use `$isunknown` never fire in Verilator, which is
