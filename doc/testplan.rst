@@ -584,8 +584,8 @@ wrr_share      RX2       Weights 3 and 1 give stream 0 210 of 281 frames
                          (74.7%), and weights 1 and 3 give stream 1 213 of
                          284 (75.0%). LBUF_OCC reads 8 and 7 slots for
                          streams 0 and 1 at the end of both windows
-rsv_park       RX2       106 and 105 frames delivered with four cores parked,
-                         26 and 23 with seven
+rsv_park       RX2       106 and 94 frames delivered with four cores parked,
+                         25 and 22 with seven
 park_oldest    RX2       ROB_OCC 72 and 16 buffer slots held while the parked
                          core held the oldest frame
 gov_load_long  TRX Z64   2,000 frames, no TREADY low cycle after the first

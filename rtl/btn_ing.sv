@@ -38,7 +38,7 @@ module btn_ing
     output logic o_len_err,
 
     // WAIT FOR A BUFFER SLOT
-    output logic o_first_wait,
+    output logic o_slot_wait,
 
     // LBUF SLOT ALLOCATION
     input  logic                   i_alloc_valid,
@@ -308,7 +308,7 @@ module btn_ing
 
   // A port keeps its stream's buffer reserve through a frame in progress, so
   // the slot for its next first beat is held back while this frame is written.
-  assign o_first_wait = o_in_frame;
+  assign o_slot_wait = o_in_frame;
 
   assign o_frame_end  = (accept && i_llr_tlast) || closing;
   assign o_alloc_take = pop && fifo_first_r[fifo_rd_r];

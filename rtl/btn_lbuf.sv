@@ -19,7 +19,7 @@ module btn_lbuf
 
     // SLOT RESERVES
     input logic [NUM_STREAMS-1:0][OCC_W-1:0] i_rsv,
-    input logic [NUM_STREAMS-1:0]            i_first_wait,
+    input logic [NUM_STREAMS-1:0]            i_slot_wait,
 
     // WORD WRITE PER INGRESS PORT
     input  logic        [NUM_PORTS-1:0]                            i_wr_valid,
@@ -184,7 +184,7 @@ module btn_lbuf
     free_nxt = OCC_W'(SLOTS) - total_nxt;
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
       unmet_nxt[stream] = '0;
-      if (i_first_wait[stream] && (i_rsv[stream] > occupancy_nxt[stream])) begin
+      if (i_slot_wait[stream] && (i_rsv[stream] > occupancy_nxt[stream])) begin
         unmet_nxt[stream] = i_rsv[stream] - occupancy_nxt[stream];
       end
     end

@@ -193,7 +193,7 @@ module btn_top
 
   // DISPATCH POLICY
   logic         [  NUM_STREAMS-1:0]                  core_wait;
-  logic         [  NUM_STREAMS-1:0]                  first_wait;
+  logic         [  NUM_STREAMS-1:0]                  slot_wait;
   logic         [  NUM_STREAMS-1:0][  ROB_OCC_W-1:0] rob_held;
 
   // GOVERNOR
@@ -402,7 +402,7 @@ module btn_top
         .o_ref_bank(ref_inc_bank[port]),
         .o_hdr_err(hdr_err[port]),
         .o_len_err(len_err[port]),
-        .o_first_wait(first_wait[port]),
+        .o_slot_wait(slot_wait[port]),
         .i_alloc_valid(alloc_valid[port]),
         .i_alloc_slot(alloc_slot[port]),
         .o_alloc_take(alloc_take[port]),
@@ -420,7 +420,7 @@ module btn_top
 
   // TRX stream 1 has no LLR port, and the policy has no effect in TRX.
   for (genvar stream = NUM_PORTS; stream < NUM_STREAMS; stream++) begin : g_no_ing
-    assign first_wait[stream] = 1'b0;
+    assign slot_wait[stream] = 1'b0;
   end
 
   // LLR BUFFER
@@ -436,7 +436,7 @@ module btn_top
       .i_alloc_take(alloc_take),
       .i_alloc_stream(alloc_stream),
       .i_rsv(disp_cfg.rsv_lbuf),
-      .i_first_wait(first_wait),
+      .i_slot_wait(slot_wait),
       .i_wr_valid(wr_valid),
       .o_wr_ready(wr_ready),
       .i_wr_slot(wr_slot),

@@ -15,7 +15,7 @@ module btn_lbuf_formal
     // FREE INGRESS PORTS
     input logic        [  NUM_PORTS-1:0]             i_alloc_take,
     input logic        [NUM_STREAMS-1:0][ OCC_W-1:0] i_rsv,
-    input logic        [NUM_STREAMS-1:0]             i_first_wait,
+    input logic        [NUM_STREAMS-1:0]             i_slot_wait,
     input logic        [  NUM_PORTS-1:0]             i_wr_valid,
     input logic        [  NUM_PORTS-1:0][SLOT_W-1:0] i_wr_slot,
     input logic        [  NUM_PORTS-1:0][       2:0] i_wr_word,
@@ -74,7 +74,7 @@ module btn_lbuf_formal
       .i_alloc_take(i_alloc_take),
       .i_alloc_stream(alloc_stream),
       .i_rsv(i_rsv),
-      .i_first_wait(i_first_wait),
+      .i_slot_wait(i_slot_wait),
       .i_wr_valid(i_wr_valid),
       .o_wr_ready(wr_ready),
       .i_wr_slot(i_wr_slot),
