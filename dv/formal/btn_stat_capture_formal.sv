@@ -31,10 +31,9 @@ module btn_stat_capture_formal
     input logic [    ENTRY_W-1:0]                 i_rd_entry,
     input logic [STAT_COUNTER_W-1:0]              i_rd_counter,
 
-    // WATCHED WORD
-    input logic                      i_watch_stream,
-    input logic [       ENTRY_W-1:0] i_watch_entry,
-    input logic [STAT_COUNTER_W-1:0] i_watch_counter
+    // WATCHED ENTRY
+    input logic               i_watch_stream,
+    input logic [ENTRY_W-1:0] i_watch_entry
 );
 
   localparam int BANKS = 2;
@@ -44,33 +43,29 @@ module btn_stat_capture_formal
   localparam int WIN_FRAMES_W = WIN_LOG2_MAX + 1;
   localparam int WIN_SUM_W = WIN_LOG2_MAX + ITER_W;
   localparam int MEAN_SHIFT = 8;  // MEAN has eight fraction bits
-  localparam int ITER_MAX = (1 << ITER_W) - 1;
 
   typedef logic [STAT_W-1:0] count_t;
+  typedef logic [FRAME_COUNTERS-1:0][STAT_W-1:0] word_t;
 
-  // Pipeline of the unit that holds the watched word, reduced to that word
-  typedef struct packed {
-    logic                         live;
-    logic                         a_valid;
-    logic                         a_bank;
-    logic [ENTRY_W-1:0]           a_addr;
-    count_t                       a_inc;
-    logic                         b_valid;
-    logic                         b_bank;
-    logic [ENTRY_W-1:0]           b_addr;
-    count_t                       b_inc;
-    count_t                       b_old;
-    logic                         c_valid;
-    logic                         c_bank;
-    logic [ENTRY_W-1:0]           c_addr;
-    count_t                       c_word;
-    logic                         d_valid;
-    logic                         d_bank;
-    logic [ENTRY_W-1:0]           d_addr;
-    count_t                       d_word;
-    logic [BANKS-1:0]             stale;
-    logic [BANKS-1:0][STAT_W-1:0] stored;
-  } unit_view_t;
+  function automatic int frame_index(input int counter);
+    return (counter < STAT_BACKPRESSURE) ? counter : counter - 1;
+  endfunction
+
+  function automatic word_t add(input word_t left, input word_t right);
+    word_t sum;
+    for (int k = 0; k < FRAME_COUNTERS; k++) begin
+      sum[k] = left[k] + right[k];
+    end
+    return sum;
+  endfunction
+
+  function automatic word_t widen(input logic [FRAME_COUNTERS-1:0][FLIP_W-1:0] inc);
+    word_t word;
+    for (int k = 0; k < FRAME_COUNTERS; k++) begin
+      word[k] = count_t'(inc[k]);
+    end
+    return word;
+  endfunction
 
   // RESET IN THE FIRST CYCLE ONLY
   logic started_r = 1'b0;
@@ -83,31 +78,21 @@ module btn_stat_capture_formal
     assume (i_rst_n == started_r);
   end
 
-  // WATCHED WORD
-  logic                      watch_stream_r;
-  logic [       ENTRY_W-1:0] watch_entry_r;
-  logic [STAT_COUNTER_W-1:0] watch_counter_r;
-  logic                      watch_backpressure;
-  int                        watch_frame_index;
+  // WATCHED ENTRY
+  logic               watch_stream_r;
+  logic [ENTRY_W-1:0] watch_entry_r;
 
   always_ff @(posedge i_clk) begin
-    watch_stream_r  <= i_watch_stream;
-    watch_entry_r   <= i_watch_entry;
-    watch_counter_r <= i_watch_counter;
+    watch_stream_r <= i_watch_stream;
+    watch_entry_r  <= i_watch_entry;
   end
 
   always_comb begin
-    assume (32'(i_watch_counter) < STAT_COUNTERS);
     if (started_r) begin
       assume (i_watch_stream == watch_stream_r);
       assume (i_watch_entry == watch_entry_r);
-      assume (i_watch_counter == watch_counter_r);
     end
   end
-
-  assign watch_backpressure = (32'(watch_counter_r) == STAT_BACKPRESSURE);
-  assign watch_frame_index = (32'(watch_counter_r) < STAT_BACKPRESSURE) ? 32'(watch_counter_r)
-                                                                          : 32'(watch_counter_r) - 1;
 
   // DEVICE UNDER PROOF
   logic [NUM_STREAMS-1:0][ WIN_MEAN_W-1:0] win_mean;
@@ -212,56 +197,56 @@ module btn_stat_capture_formal
     offer_entry_r <= in_entry;
   end
 
-  // EVENTS OF THE WATCHED WORD
-  logic   delivered;
-  logic   encoded;
-  count_t delivered_inc;
-  count_t event_inc;
+  // EVENTS OF THE WATCHED ENTRY
+  logic  delivered;
+  logic  encoded;
+  word_t frame_inc;
+  count_t flush_inc;
 
   assign delivered = i_out_valid && i_out_ready && i_out_last
       && (i_out_status.stream == watch_stream_r) && (i_out_status.entry == watch_entry_r)
       && !((BUILD == BUILD_TRX) && watch_stream_r);
   assign encoded = (BUILD == BUILD_TRX) && watch_stream_r && i_cw_done
       && (i_cw_entry == watch_entry_r);
+  assign flush_inc = frame_end ? watched_stalls_r : '0;
 
   always_comb begin
-    case (32'(watch_counter_r))
-      STAT_FRAMES:      delivered_inc = 1;
-      STAT_PARITY_FAIL: delivered_inc = count_t'(!i_out_status.parity_ok);
-      STAT_CORRECTED:   delivered_inc = count_t'(i_out_status.flips);
-      STAT_GOV_CUT:     delivered_inc = count_t'(i_out_status.gov_cut);
-      default: begin
-        delivered_inc = count_t'(32'(i_out_status.iterations) + STAT_ITER_BASE - 1
-                                 == 32'(watch_counter_r));
+    frame_inc = '0;
+    if (delivered) begin
+      frame_inc[frame_index(STAT_FRAMES)] = 1;
+      frame_inc[frame_index(STAT_PARITY_FAIL)] = count_t'(!i_out_status.parity_ok);
+      frame_inc[frame_index(STAT_CORRECTED)] = count_t'(i_out_status.flips);
+      frame_inc[frame_index(STAT_GOV_CUT)] = count_t'(i_out_status.gov_cut);
+      for (int iter = 1; iter <= MAX_ITER; iter++) begin
+        frame_inc[frame_index(STAT_ITER_BASE + iter - 1)] = count_t'(32'(i_out_status.iterations) == iter);
       end
-    endcase
-
-    event_inc = '0;
-    if (watch_backpressure) begin
-      if (frame_end) begin
-        event_inc = watched_stalls_r;
-      end
-    end else if (delivered) begin
-      event_inc = delivered_inc;
-    end else if (encoded && (32'(watch_counter_r) == STAT_FRAMES)) begin
-      event_inc = 1;
+    end
+    if (encoded) begin
+      frame_inc[frame_index(STAT_FRAMES)] = 1;
     end
   end
 
   // INTERVAL COUNTS
   // An event in the cycle of a snapshot belongs to the interval it ends.
-  count_t current_r;
-  count_t completed_r;
+  word_t  frame_current_r;
+  word_t  frame_completed_r;
+  count_t flush_current_r;
+  count_t flush_completed_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      current_r   <= '0;
-      completed_r <= '0;
+      frame_current_r   <= '0;
+      frame_completed_r <= '0;
+      flush_current_r   <= '0;
+      flush_completed_r <= '0;
     end else if (i_snapshot) begin
-      current_r   <= '0;
-      completed_r <= current_r + event_inc;
+      frame_current_r   <= '0;
+      frame_completed_r <= add(frame_current_r, frame_inc);
+      flush_current_r   <= '0;
+      flush_completed_r <= flush_current_r + flush_inc;
     end else begin
-      current_r <= current_r + event_inc;
+      frame_current_r <= add(frame_current_r, frame_inc);
+      flush_current_r <= flush_current_r + flush_inc;
     end
   end
 
@@ -331,70 +316,147 @@ module btn_stat_capture_formal
     end
   end
 
-  // WATCHED UNIT
-  // The helper invariants follow the watched word through the update unit,
-  // so they name the unit's pipeline registers and RAM words.
-  unit_view_t [NUM_STREAMS-1:0] frame_view;
-  unit_view_t [NUM_STREAMS-1:0] flush_view;
-  unit_view_t                   view;
+  // UPDATE UNITS OF THE WATCHED STREAM
+  // The helper invariants follow the watched entry through both update units,
+  // so they name the units' pipeline registers and RAM words.
+  logic                          live;
+  logic                          event_bank;
+  logic [NUM_STREAMS-1:0][BANKS-1:0] frame_stale_all;
+  word_t [NUM_STREAMS-1:0][BANKS-1:0] frame_stored_all;
+  logic [NUM_STREAMS-1:0][BANKS-1:0] flush_stale_all;
+  count_t [NUM_STREAMS-1:0][BANKS-1:0] flush_stored_all;
 
-  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_view
-    logic [BANKS-1:0][FRAME_COLUMNS*MACRO_WIDTH-1:0] frame_word;
-    logic [BANKS-1:0][FRAME_COUNTERS-1:0][STAT_W-1:0] frame_counts;
+  assign live       = u_stat.g_stream[0].u_frames.i_live;
+  assign event_bank = u_stat.g_stream[0].u_frames.i_bank;
 
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_ram
     for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      logic [FRAME_COLUMNS*MACRO_WIDTH-1:0] frame_word;
+
       for (genvar c = 0; c < FRAME_COLUMNS; c++) begin : g_column
-        assign frame_word[b][c*MACRO_WIDTH+:MACRO_WIDTH] = u_stat.g_stream[s].u_frames.g_bank[b]
+        assign frame_word[c*MACRO_WIDTH+:MACRO_WIDTH] = u_stat.g_stream[s].u_frames.g_bank[b]
             .u_ram.g_macro.g_row[0].g_col[c].g_64x64.u_macro.u_model.mem_r[watch_entry_r];
       end
-      assign frame_counts[b] = frame_word[b][FRAME_COUNTERS*STAT_W-1:0];
-      assign frame_view[s].stale[b] = u_stat.g_stream[s].u_frames.stale_r[b][watch_entry_r];
-      assign frame_view[s].stored[b] = frame_counts[b][watch_frame_index];
-      assign flush_view[s].stale[b] = u_stat.g_stream[s].u_backpressure.stale_r[b][watch_entry_r];
-      assign flush_view[s].stored[b] =
+
+      assign frame_stale_all[s][b] = u_stat.g_stream[s].u_frames.stale_r[b][watch_entry_r];
+      assign frame_stored_all[s][b] = frame_word[FRAME_COUNTERS*STAT_W-1:0];
+      assign flush_stale_all[s][b] = u_stat.g_stream[s].u_backpressure.stale_r[b][watch_entry_r];
+      assign flush_stored_all[s][b] =
           u_stat.g_stream[s].u_backpressure.g_bank[b].u_ram.g_flops.mem_r[watch_entry_r];
     end
-
-    assign frame_view[s].live    = u_stat.g_stream[s].u_frames.i_live;
-    assign frame_view[s].a_valid = u_stat.g_stream[s].u_frames.i_valid;
-    assign frame_view[s].a_bank  = u_stat.g_stream[s].u_frames.i_bank;
-    assign frame_view[s].a_addr  = u_stat.g_stream[s].u_frames.i_addr;
-    assign frame_view[s].a_inc   = count_t'(u_stat.g_stream[s].u_frames.i_inc[watch_frame_index]);
-    assign frame_view[s].b_valid = u_stat.g_stream[s].u_frames.b_valid_r;
-    assign frame_view[s].b_bank  = u_stat.g_stream[s].u_frames.b_bank_r;
-    assign frame_view[s].b_addr  = u_stat.g_stream[s].u_frames.b_addr_r;
-    assign frame_view[s].b_inc   = count_t'(u_stat.g_stream[s].u_frames.b_inc_r[watch_frame_index]);
-    assign frame_view[s].b_old   = u_stat.g_stream[s].u_frames.b_old[watch_frame_index];
-    assign frame_view[s].c_valid = u_stat.g_stream[s].u_frames.c_valid_r;
-    assign frame_view[s].c_bank  = u_stat.g_stream[s].u_frames.c_bank_r;
-    assign frame_view[s].c_addr  = u_stat.g_stream[s].u_frames.c_addr_r;
-    assign frame_view[s].c_word  = u_stat.g_stream[s].u_frames.c_word_r[watch_frame_index];
-    assign frame_view[s].d_valid = u_stat.g_stream[s].u_frames.d_valid_r;
-    assign frame_view[s].d_bank  = u_stat.g_stream[s].u_frames.d_bank_r;
-    assign frame_view[s].d_addr  = u_stat.g_stream[s].u_frames.d_addr_r;
-    assign frame_view[s].d_word  = u_stat.g_stream[s].u_frames.d_word_r[watch_frame_index];
-
-    assign flush_view[s].live    = u_stat.g_stream[s].u_backpressure.i_live;
-    assign flush_view[s].a_valid = u_stat.g_stream[s].u_backpressure.i_valid;
-    assign flush_view[s].a_bank  = u_stat.g_stream[s].u_backpressure.i_bank;
-    assign flush_view[s].a_addr  = u_stat.g_stream[s].u_backpressure.i_addr;
-    assign flush_view[s].a_inc   = u_stat.g_stream[s].u_backpressure.i_inc[0];
-    assign flush_view[s].b_valid = u_stat.g_stream[s].u_backpressure.b_valid_r;
-    assign flush_view[s].b_bank  = u_stat.g_stream[s].u_backpressure.b_bank_r;
-    assign flush_view[s].b_addr  = u_stat.g_stream[s].u_backpressure.b_addr_r;
-    assign flush_view[s].b_inc   = u_stat.g_stream[s].u_backpressure.b_inc_r[0];
-    assign flush_view[s].b_old   = u_stat.g_stream[s].u_backpressure.b_old[0];
-    assign flush_view[s].c_valid = u_stat.g_stream[s].u_backpressure.c_valid_r;
-    assign flush_view[s].c_bank  = u_stat.g_stream[s].u_backpressure.c_bank_r;
-    assign flush_view[s].c_addr  = u_stat.g_stream[s].u_backpressure.c_addr_r;
-    assign flush_view[s].c_word  = u_stat.g_stream[s].u_backpressure.c_word_r[0];
-    assign flush_view[s].d_valid = u_stat.g_stream[s].u_backpressure.d_valid_r;
-    assign flush_view[s].d_bank  = u_stat.g_stream[s].u_backpressure.d_bank_r;
-    assign flush_view[s].d_addr  = u_stat.g_stream[s].u_backpressure.d_addr_r;
-    assign flush_view[s].d_word  = u_stat.g_stream[s].u_backpressure.d_word_r[0];
   end
 
-  assign view = watch_backpressure ? flush_view[watch_stream_r] : frame_view[watch_stream_r];
+  // FRAME COUNTS UNIT
+  logic                                    frame_a_valid;
+  logic [ENTRY_W-1:0]                      frame_a_addr;
+  word_t                                   frame_a_inc;
+  logic                                    frame_b_valid;
+  logic                                    frame_b_bank;
+  logic [ENTRY_W-1:0]                      frame_b_addr;
+  word_t                                   frame_b_inc;
+  word_t                                   frame_b_old;
+  logic                                    frame_c_valid;
+  logic                                    frame_c_bank;
+  logic [ENTRY_W-1:0]                      frame_c_addr;
+  word_t                                   frame_c_word;
+  logic                                    frame_d_valid;
+  logic                                    frame_d_bank;
+  logic [ENTRY_W-1:0]                      frame_d_addr;
+  word_t                                   frame_d_word;
+
+  always_comb begin
+    if (watch_stream_r) begin
+      frame_a_valid = u_stat.g_stream[1].u_frames.i_valid;
+      frame_a_addr  = u_stat.g_stream[1].u_frames.i_addr;
+      frame_a_inc   = widen(u_stat.g_stream[1].u_frames.i_inc);
+      frame_b_valid = u_stat.g_stream[1].u_frames.b_valid_r;
+      frame_b_bank  = u_stat.g_stream[1].u_frames.b_bank_r;
+      frame_b_addr  = u_stat.g_stream[1].u_frames.b_addr_r;
+      frame_b_inc   = widen(u_stat.g_stream[1].u_frames.b_inc_r);
+      frame_b_old   = u_stat.g_stream[1].u_frames.b_old;
+      frame_c_valid = u_stat.g_stream[1].u_frames.c_valid_r;
+      frame_c_bank  = u_stat.g_stream[1].u_frames.c_bank_r;
+      frame_c_addr  = u_stat.g_stream[1].u_frames.c_addr_r;
+      frame_c_word  = u_stat.g_stream[1].u_frames.c_word_r;
+      frame_d_valid = u_stat.g_stream[1].u_frames.d_valid_r;
+      frame_d_bank  = u_stat.g_stream[1].u_frames.d_bank_r;
+      frame_d_addr  = u_stat.g_stream[1].u_frames.d_addr_r;
+      frame_d_word  = u_stat.g_stream[1].u_frames.d_word_r;
+    end else begin
+      frame_a_valid = u_stat.g_stream[0].u_frames.i_valid;
+      frame_a_addr  = u_stat.g_stream[0].u_frames.i_addr;
+      frame_a_inc   = widen(u_stat.g_stream[0].u_frames.i_inc);
+      frame_b_valid = u_stat.g_stream[0].u_frames.b_valid_r;
+      frame_b_bank  = u_stat.g_stream[0].u_frames.b_bank_r;
+      frame_b_addr  = u_stat.g_stream[0].u_frames.b_addr_r;
+      frame_b_inc   = widen(u_stat.g_stream[0].u_frames.b_inc_r);
+      frame_b_old   = u_stat.g_stream[0].u_frames.b_old;
+      frame_c_valid = u_stat.g_stream[0].u_frames.c_valid_r;
+      frame_c_bank  = u_stat.g_stream[0].u_frames.c_bank_r;
+      frame_c_addr  = u_stat.g_stream[0].u_frames.c_addr_r;
+      frame_c_word  = u_stat.g_stream[0].u_frames.c_word_r;
+      frame_d_valid = u_stat.g_stream[0].u_frames.d_valid_r;
+      frame_d_bank  = u_stat.g_stream[0].u_frames.d_bank_r;
+      frame_d_addr  = u_stat.g_stream[0].u_frames.d_addr_r;
+      frame_d_word  = u_stat.g_stream[0].u_frames.d_word_r;
+    end
+  end
+
+  // BACKPRESSURE UNIT
+  logic                                    flush_a_valid;
+  logic [ENTRY_W-1:0]                      flush_a_addr;
+  count_t                                  flush_a_inc;
+  logic                                    flush_b_valid;
+  logic                                    flush_b_bank;
+  logic [ENTRY_W-1:0]                      flush_b_addr;
+  count_t                                  flush_b_inc;
+  count_t                                  flush_b_old;
+  logic                                    flush_c_valid;
+  logic                                    flush_c_bank;
+  logic [ENTRY_W-1:0]                      flush_c_addr;
+  count_t                                  flush_c_word;
+  logic                                    flush_d_valid;
+  logic                                    flush_d_bank;
+  logic [ENTRY_W-1:0]                      flush_d_addr;
+  count_t                                  flush_d_word;
+
+  always_comb begin
+    if (watch_stream_r) begin
+      flush_a_valid = u_stat.g_stream[1].u_backpressure.i_valid;
+      flush_a_addr  = u_stat.g_stream[1].u_backpressure.i_addr;
+      flush_a_inc   = u_stat.g_stream[1].u_backpressure.i_inc;
+      flush_b_valid = u_stat.g_stream[1].u_backpressure.b_valid_r;
+      flush_b_bank  = u_stat.g_stream[1].u_backpressure.b_bank_r;
+      flush_b_addr  = u_stat.g_stream[1].u_backpressure.b_addr_r;
+      flush_b_inc   = u_stat.g_stream[1].u_backpressure.b_inc_r;
+      flush_b_old   = u_stat.g_stream[1].u_backpressure.b_old;
+      flush_c_valid = u_stat.g_stream[1].u_backpressure.c_valid_r;
+      flush_c_bank  = u_stat.g_stream[1].u_backpressure.c_bank_r;
+      flush_c_addr  = u_stat.g_stream[1].u_backpressure.c_addr_r;
+      flush_c_word  = u_stat.g_stream[1].u_backpressure.c_word_r;
+      flush_d_valid = u_stat.g_stream[1].u_backpressure.d_valid_r;
+      flush_d_bank  = u_stat.g_stream[1].u_backpressure.d_bank_r;
+      flush_d_addr  = u_stat.g_stream[1].u_backpressure.d_addr_r;
+      flush_d_word  = u_stat.g_stream[1].u_backpressure.d_word_r;
+    end else begin
+      flush_a_valid = u_stat.g_stream[0].u_backpressure.i_valid;
+      flush_a_addr  = u_stat.g_stream[0].u_backpressure.i_addr;
+      flush_a_inc   = u_stat.g_stream[0].u_backpressure.i_inc;
+      flush_b_valid = u_stat.g_stream[0].u_backpressure.b_valid_r;
+      flush_b_bank  = u_stat.g_stream[0].u_backpressure.b_bank_r;
+      flush_b_addr  = u_stat.g_stream[0].u_backpressure.b_addr_r;
+      flush_b_inc   = u_stat.g_stream[0].u_backpressure.b_inc_r;
+      flush_b_old   = u_stat.g_stream[0].u_backpressure.b_old;
+      flush_c_valid = u_stat.g_stream[0].u_backpressure.c_valid_r;
+      flush_c_bank  = u_stat.g_stream[0].u_backpressure.c_bank_r;
+      flush_c_addr  = u_stat.g_stream[0].u_backpressure.c_addr_r;
+      flush_c_word  = u_stat.g_stream[0].u_backpressure.c_word_r;
+      flush_d_valid = u_stat.g_stream[0].u_backpressure.d_valid_r;
+      flush_d_bank  = u_stat.g_stream[0].u_backpressure.d_bank_r;
+      flush_d_addr  = u_stat.g_stream[0].u_backpressure.d_addr_r;
+      flush_d_word  = u_stat.g_stream[0].u_backpressure.d_word_r;
+    end
+  end
 
   // WATCHED STREAM FLOPS
   logic               unit_in_frame;
@@ -405,27 +467,60 @@ module btn_stat_capture_formal
   assign unit_in_entry = u_stat.in_entry_r[watch_stream_r];
   assign unit_stalls   = u_stat.stall_count_r[watch_stream_r];
 
-  // WORD IN FLIGHT AND STORED, PER BANK
-  logic   [BANKS-1:0] pend_a;
-  logic   [BANKS-1:0] pend_b;
-  logic   [BANKS-1:0] pend_c;
-  logic   [BANKS-1:0] pend_d;
-  count_t [BANKS-1:0] value;
-  count_t [BANKS-1:0] settled;
-  count_t [BANKS-1:0] expected;
-  count_t [BANKS-1:0] interval;
+  // WATCHED ENTRY IN FLIGHT AND STORED, PER BANK
+  logic   [BANKS-1:0] frame_b;
+  logic   [BANKS-1:0] frame_c;
+  logic   [BANKS-1:0] frame_d;
+  logic   [BANKS-1:0] frame_stale;
+  word_t  [BANKS-1:0] frame_stored;
+  word_t  [BANKS-1:0] frame_value;
+  word_t  [BANKS-1:0] frame_settled;
+  word_t  [BANKS-1:0] frame_expected;
+  word_t  [BANKS-1:0] frame_interval;
+  logic   [BANKS-1:0] flush_b;
+  logic   [BANKS-1:0] flush_c;
+  logic   [BANKS-1:0] flush_d;
+  logic   [BANKS-1:0] flush_stale;
+  count_t [BANKS-1:0] flush_stored;
+  count_t [BANKS-1:0] flush_value;
+  count_t [BANKS-1:0] flush_settled;
+  count_t [BANKS-1:0] flush_expected;
+  count_t [BANKS-1:0] flush_interval;
   logic   [ENTRY_W-1:0] pending_entry;
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      pend_a[b] = view.a_valid && (view.a_bank == 1'(b)) && (view.a_addr == watch_entry_r);
-      pend_b[b] = view.b_valid && (view.b_bank == 1'(b)) && (view.b_addr == watch_entry_r);
-      pend_c[b] = view.c_valid && (view.c_bank == 1'(b)) && (view.c_addr == watch_entry_r);
-      pend_d[b] = view.d_valid && (view.d_bank == 1'(b)) && (view.d_addr == watch_entry_r);
-      value[b] = view.stale[b] ? '0 : view.stored[b];
-      settled[b] = pend_c[b] ? view.c_word : value[b];
-      expected[b] = settled[b] + (pend_b[b] ? view.b_inc : '0) + (pend_a[b] ? view.a_inc : '0);
-      interval[b] = (view.live == 1'(b)) ? current_r : completed_r;
+      frame_stale[b] = frame_stale_all[watch_stream_r][b];
+      frame_stored[b] = frame_stored_all[watch_stream_r][b];
+      frame_b[b] = frame_b_valid && (frame_b_bank == 1'(b)) && (frame_b_addr == watch_entry_r);
+      frame_c[b] = frame_c_valid && (frame_c_bank == 1'(b)) && (frame_c_addr == watch_entry_r);
+      frame_d[b] = frame_d_valid && (frame_d_bank == 1'(b)) && (frame_d_addr == watch_entry_r);
+      frame_value[b] = frame_stale[b] ? '0 : frame_stored[b];
+      frame_settled[b] = frame_c[b] ? frame_c_word : frame_value[b];
+      frame_expected[b] = frame_settled[b];
+      if (frame_b[b]) begin
+        frame_expected[b] = add(frame_expected[b], frame_b_inc);
+      end
+      if (frame_a_valid && (event_bank == 1'(b)) && (frame_a_addr == watch_entry_r)) begin
+        frame_expected[b] = add(frame_expected[b], frame_a_inc);
+      end
+      frame_interval[b] = (live == 1'(b)) ? frame_current_r : frame_completed_r;
+
+      flush_stale[b] = flush_stale_all[watch_stream_r][b];
+      flush_stored[b] = flush_stored_all[watch_stream_r][b];
+      flush_b[b] = flush_b_valid && (flush_b_bank == 1'(b)) && (flush_b_addr == watch_entry_r);
+      flush_c[b] = flush_c_valid && (flush_c_bank == 1'(b)) && (flush_c_addr == watch_entry_r);
+      flush_d[b] = flush_d_valid && (flush_d_bank == 1'(b)) && (flush_d_addr == watch_entry_r);
+      flush_value[b] = flush_stale[b] ? '0 : flush_stored[b];
+      flush_settled[b] = flush_c[b] ? flush_c_word : flush_value[b];
+      flush_expected[b] = flush_settled[b];
+      if (flush_b[b]) begin
+        flush_expected[b] += flush_b_inc;
+      end
+      if (flush_a_valid && (event_bank == 1'(b)) && (flush_a_addr == watch_entry_r)) begin
+        flush_expected[b] += flush_a_inc;
+      end
+      flush_interval[b] = (live == 1'(b)) ? flush_current_r : flush_completed_r;
     end
     pending_entry = frame_open_r ? frame_entry_r : offer_entry_r;
   end
@@ -451,6 +546,8 @@ module btn_stat_capture_formal
       logic                    unit_frame;
       logic [WIN_FRAMES_W-1:0] unit_frames;
       logic [   WIN_SUM_W-1:0] unit_sum;
+      logic [  WIN_LOG2_W-1:0] unit_log2n;
+      logic [      ITER_W-1:0] unit_iterations;
 
       assign frame = i_out_valid && i_out_ready && i_out_last && (i_out_status.stream == 1'(s));
       assign frames_nxt = (i_win_restart ? '0 : frames_r) + 1'b1;
@@ -490,7 +587,10 @@ module btn_stat_capture_formal
       assign unit_frame  = u_stat.g_stream[s].u_frames.i_valid;
       assign unit_frames = u_stat.g_window[s].g_kept.frames_r;
       assign unit_sum    = u_stat.g_window[s].g_kept.sum_r;
+      assign unit_log2n  = u_stat.g_window[s].g_kept.log2n_r;
+      assign unit_iterations = u_stat.out_iterations_r;
 
+`ifndef NO_WINDOW
       always_comb begin
         if (i_rst_n) begin
           // the mean, the window count and the completion pulse
@@ -499,9 +599,26 @@ module btn_stat_capture_formal
           assert (win_count[s] == windows_d_r);
 
           // helper invariants of the sum and frame count
+          assert (unit_log2n == win_log2n_r[s]);
+          assert (unit_iterations == iterations_r);
+          assert (windows_r == windows_d_r + WIN_COUNT_W'(complete_r));
+          if (complete_r) begin
+            assert (unit_frame);
+            assert (32'(unit_frames) + 1 == (32'd1 << unit_log2n));
+            assert (mean_r == ((count_t'(unit_sum) + count_t'(unit_iterations)) << MEAN_SHIFT)
+                >> unit_log2n);
+          end else begin
+            assert (mean_r == mean_d_r);
+          end
+          if (reset_done_r) begin
+            assert (32'(win_log2n_r[s]) <= WIN_LOG2_MAX);
+          end else begin
+            assert (frames_r == '0);
+            assert (unit_frames == '0);
+          end
           assert (32'(frames_r) < (32'd1 << win_log2n_r[s]));
           assert (32'(unit_frames) < (32'd1 << win_log2n_r[s]));
-          assert (sum_r <= 32'(frames_r) * ITER_MAX);
+          assert (sum_r <= (32'(frames_r) << ITER_W) - 32'(frames_r));
           if (!unit_frame) begin
             assert (frames_r == unit_frames);
             assert (sum_r == count_t'(unit_sum));
@@ -514,6 +631,7 @@ module btn_stat_capture_formal
           end
         end
       end
+`endif
     end else begin : g_absent
       always_comb begin
         if (i_rst_n) begin
@@ -525,13 +643,45 @@ module btn_stat_capture_formal
     end
   end
 
+  // READ IN FLIGHT
+  logic                      unit_rd_data;
+  logic                      unit_rd_stream;
+  logic                      unit_rd_backpressure;
+  logic                      unit_rd_mapped;
+  logic [STAT_COUNTER_W-1:0] unit_rd_index;
+  word_t                     unit_frame_rd_data;
+  count_t                    unit_flush_rd_data;
+
+  assign unit_rd_data         = u_stat.rd_data_r;
+  assign unit_rd_stream       = u_stat.rd_stream_r;
+  assign unit_rd_backpressure = u_stat.rd_backpressure_r;
+  assign unit_rd_mapped       = u_stat.rd_mapped_r;
+  assign unit_rd_index        = u_stat.rd_index_r;
+  assign unit_frame_rd_data   = watch_stream_r ? u_stat.g_stream[1].u_frames.o_rd_data
+                                               : u_stat.g_stream[0].u_frames.o_rd_data;
+  assign unit_flush_rd_data   = watch_stream_r ? u_stat.g_stream[1].u_backpressure.o_rd_data
+                                               : u_stat.g_stream[0].u_backpressure.o_rd_data;
+
   // PROPERTIES
+  logic   rd_watched;
+  count_t rd_expected;
+
+  assign rd_watched = (i_rd_stream == watch_stream_r) && (i_rd_entry == watch_entry_r);
+
+  always_comb begin
+    rd_expected = '0;
+    if (32'(i_rd_counter) == STAT_BACKPRESSURE) begin
+      rd_expected = flush_completed_r;
+    end else if (32'(i_rd_counter) < STAT_COUNTERS) begin
+      rd_expected = frame_completed_r[frame_index(32'(i_rd_counter))];
+    end
+  end
+
   always_comb begin
     if (i_rst_n) begin
-      // a read of the watched word returns the count of the last completed interval
-      if (rd_ack && (i_rd_stream == watch_stream_r) && (i_rd_entry == watch_entry_r)
-          && (i_rd_counter == watch_counter_r)) begin
-        assert (rd_data == completed_r);
+      // a read of the watched entry returns the count of the last completed interval
+      if (rd_ack && rd_watched) begin
+        assert (rd_data == rd_expected);
       end
 
       // a read of an unmapped counter returns 0
@@ -539,15 +689,49 @@ module btn_stat_capture_formal
         assert (rd_data == '0);
       end
 
-      // helper invariants of the update unit, per bank
-      for (int b = 0; b < BANKS; b++) begin
-        assert (expected[b] == interval[b]);
-        if (pend_b[b]) begin
-          assert (view.b_old == settled[b]);
+      // helper invariants of the read in flight
+      assert (!(unit_rd_data && rd_ack));
+      if (unit_rd_data || rd_ack) begin
+        assert (rd_wait_r);
+      end
+      if (unit_rd_data) begin
+        assert (unit_rd_stream == i_rd_stream);
+        assert (unit_rd_backpressure == (32'(i_rd_counter) == STAT_BACKPRESSURE));
+        assert (unit_rd_mapped == (32'(i_rd_counter) < STAT_COUNTERS));
+        if (32'(i_rd_counter) < STAT_BACKPRESSURE) begin
+          assert (unit_rd_index == i_rd_counter);
         end
-        if (pend_d[b]) begin
-          assert (!view.stale[b]);
-          assert (view.stored[b] == view.d_word);
+        if (32'(i_rd_counter) > STAT_BACKPRESSURE) begin
+          assert (unit_rd_index == i_rd_counter - 1'b1);
+        end
+        if (rd_watched && (32'(i_rd_counter) == STAT_BACKPRESSURE)) begin
+          assert (unit_flush_rd_data == flush_completed_r);
+        end
+        if (rd_watched && (32'(i_rd_counter) != STAT_BACKPRESSURE)) begin
+          assert (unit_frame_rd_data == frame_completed_r);
+        end
+      end
+
+      // helper invariants of the update units, per bank
+      if (frame_a_valid || flush_a_valid) begin
+        assert ((event_bank != live) == snapshot_r);
+      end
+      for (int b = 0; b < BANKS; b++) begin
+        assert (frame_expected[b] == frame_interval[b]);
+        if (frame_b[b]) begin
+          assert (frame_b_old == frame_settled[b]);
+        end
+        if (frame_d[b]) begin
+          assert (!frame_stale[b]);
+          assert (frame_stored[b] == frame_d_word);
+        end
+        assert (flush_expected[b] == flush_interval[b]);
+        if (flush_b[b]) begin
+          assert (flush_b_old == flush_settled[b]);
+        end
+        if (flush_d[b]) begin
+          assert (!flush_stale[b]);
+          assert (flush_stored[b] == flush_d_word);
         end
       end
 
@@ -568,8 +752,8 @@ module btn_stat_capture_formal
 `ifdef FORMAL_COVER
   always_comb begin
     if (i_rst_n) begin
-      cover (rd_ack && (rd_data != '0) && (i_rd_counter == watch_counter_r) && watch_backpressure);
-      cover (rd_ack && (rd_data != '0) && (i_rd_counter == watch_counter_r) && !watch_backpressure);
+      cover (rd_ack && rd_watched && (rd_data != '0) && (32'(i_rd_counter) == STAT_BACKPRESSURE));
+      cover (rd_ack && rd_watched && (rd_data != '0) && (32'(i_rd_counter) == STAT_CORRECTED));
       cover (win_done[0]);
     end
   end
