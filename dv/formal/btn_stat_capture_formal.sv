@@ -590,7 +590,6 @@ module btn_stat_capture_formal
       assign unit_log2n  = u_stat.g_window[s].g_kept.log2n_r;
       assign unit_iterations = u_stat.out_iterations_r;
 
-`ifndef NO_WINDOW
       always_comb begin
         if (i_rst_n) begin
           // the mean, the window count and the completion pulse
@@ -619,6 +618,7 @@ module btn_stat_capture_formal
           assert (32'(frames_r) < (32'd1 << win_log2n_r[s]));
           assert (32'(unit_frames) < (32'd1 << win_log2n_r[s]));
           assert (sum_r <= (32'(frames_r) << ITER_W) - 32'(frames_r));
+          assert (32'(unit_sum) <= (32'(unit_frames) << ITER_W) - 32'(unit_frames));
           if (!unit_frame) begin
             assert (frames_r == unit_frames);
             assert (sum_r == count_t'(unit_sum));
@@ -631,7 +631,6 @@ module btn_stat_capture_formal
           end
         end
       end
-`endif
     end else begin : g_absent
       always_comb begin
         if (i_rst_n) begin

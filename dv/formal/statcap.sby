@@ -4,10 +4,10 @@ rx2
 
 [options]
 mode prove
-depth 4
+depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 trx: read_slang -D SYNTHESIS btn_pkg.sv btn_macro_1r1w_model.sv fakeregfile_64x64.sv fakeregfile_128x64.sv btn_ram_1r1w.sv btn_stat_rmw.sv btn_stat.sv btn_stat_capture_formal.sv --top btn_stat_capture_formal -GBUILD=0
