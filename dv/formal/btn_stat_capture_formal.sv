@@ -23,13 +23,13 @@ module btn_stat_capture_formal
     input logic           [ENTRY_W-1:0] i_cw_entry,
 
     // REGISTER BLOCK
-    input logic                                   i_snapshot,
-    input logic [NUM_STREAMS-1:0][WIN_LOG2_W-1:0] i_win_log2n,
-    input logic                                   i_win_restart,
-    input logic                                   i_rd_req,
-    input logic                                   i_rd_stream,
-    input logic [    ENTRY_W-1:0]                 i_rd_entry,
-    input logic [STAT_COUNTER_W-1:0]              i_rd_counter,
+    input logic                                      i_snapshot,
+    input logic [   NUM_STREAMS-1:0][WIN_LOG2_W-1:0] i_win_log2n,
+    input logic                                      i_win_restart,
+    input logic                                      i_rd_req,
+    input logic                                      i_rd_stream,
+    input logic [       ENTRY_W-1:0]                 i_rd_entry,
+    input logic [STAT_COUNTER_W-1:0]                 i_rd_counter,
 
     // WATCHED ENTRY
     input logic               i_watch_stream,
@@ -147,18 +147,18 @@ module btn_stat_capture_formal
   // FRAMES ON THE WATCHED PORT
   // A stall is charged to the frame in progress, or to the frame whose first
   // beat is offered. The frame's stalls are counted when it ends.
-  logic               frame_open_r;
-  logic [ENTRY_W-1:0] frame_entry_r;
-  logic               offer_held_r;
-  logic [ENTRY_W-1:0] offer_entry_r;
-  count_t             stalls_r;
-  count_t             watched_stalls_r;
-  logic               closing;
-  logic               stall;
-  logic               accept;
-  logic               frame_end;
-  logic [ENTRY_W-1:0] stall_entry;
-  logic               stall_watched;
+  logic                 frame_open_r;
+  logic   [ENTRY_W-1:0] frame_entry_r;
+  logic                 offer_held_r;
+  logic   [ENTRY_W-1:0] offer_entry_r;
+  count_t               stalls_r;
+  count_t               watched_stalls_r;
+  logic                 closing;
+  logic                 stall;
+  logic                 accept;
+  logic                 frame_end;
+  logic   [ENTRY_W-1:0] stall_entry;
+  logic                 stall_watched;
 
   assign closing       = in_abort && frame_open_r;
   assign stall         = in_valid && !in_ready;
@@ -198,9 +198,9 @@ module btn_stat_capture_formal
   end
 
   // EVENTS OF THE WATCHED ENTRY
-  logic  delivered;
-  logic  encoded;
-  word_t frame_inc;
+  logic   delivered;
+  logic   encoded;
+  word_t  frame_inc;
   count_t flush_inc;
 
   assign delivered = i_out_valid && i_out_ready && i_out_last
@@ -218,7 +218,8 @@ module btn_stat_capture_formal
       frame_inc[frame_index(STAT_CORRECTED)] = count_t'(i_out_status.flips);
       frame_inc[frame_index(STAT_GOV_CUT)] = count_t'(i_out_status.gov_cut);
       for (int iter = 1; iter <= MAX_ITER; iter++) begin
-        frame_inc[frame_index(STAT_ITER_BASE + iter - 1)] = count_t'(32'(i_out_status.iterations) == iter);
+        frame_inc[frame_index(STAT_ITER_BASE+iter-1)] =
+            count_t'(32'(i_out_status.iterations) == iter);
       end
     end
     if (encoded) begin
@@ -251,12 +252,12 @@ module btn_stat_capture_formal
   end
 
   // REGISTER BLOCK RECORD
-  logic                      snapshot_r;
-  logic                      rd_wait_r;
-  logic                      rd_stream_r;
-  logic [       ENTRY_W-1:0] rd_entry_r;
-  logic [STAT_COUNTER_W-1:0] rd_counter_r;
-  logic                      reset_done_r;
+  logic                                      snapshot_r;
+  logic                                      rd_wait_r;
+  logic                                      rd_stream_r;
+  logic [       ENTRY_W-1:0]                 rd_entry_r;
+  logic [STAT_COUNTER_W-1:0]                 rd_counter_r;
+  logic                                      reset_done_r;
   logic [   NUM_STREAMS-1:0][WIN_LOG2_W-1:0] win_log2n_r;
 
   always_ff @(posedge i_clk) begin
@@ -295,7 +296,7 @@ module btn_stat_capture_formal
         assume (!i_out_status.stream);
       end
 
-      // WIN_CFG rejects a length over 2^12, and its write restarts the windows a cycle later
+      // WIN_CFG rejects a length over 2^12, and a new length comes with the restart
       for (int s = 0; s < NUM_STREAMS; s++) begin
         assume (32'(i_win_log2n[s]) <= WIN_LOG2_MAX);
       end
@@ -319,11 +320,11 @@ module btn_stat_capture_formal
   // UPDATE UNITS OF THE WATCHED STREAM
   // The helper invariants follow the watched entry through both update units,
   // so they name the units' pipeline registers and RAM words.
-  logic                          live;
-  logic                          event_bank;
-  logic [NUM_STREAMS-1:0][BANKS-1:0] frame_stale_all;
-  word_t [NUM_STREAMS-1:0][BANKS-1:0] frame_stored_all;
-  logic [NUM_STREAMS-1:0][BANKS-1:0] flush_stale_all;
+  logic                                live;
+  logic                                event_bank;
+  logic   [NUM_STREAMS-1:0][BANKS-1:0] frame_stale_all;
+  word_t  [NUM_STREAMS-1:0][BANKS-1:0] frame_stored_all;
+  logic   [NUM_STREAMS-1:0][BANKS-1:0] flush_stale_all;
   count_t [NUM_STREAMS-1:0][BANKS-1:0] flush_stored_all;
 
   assign live       = u_stat.g_stream[0].u_frames.i_live;
@@ -347,22 +348,22 @@ module btn_stat_capture_formal
   end
 
   // FRAME COUNTS UNIT
-  logic                                    frame_a_valid;
-  logic [ENTRY_W-1:0]                      frame_a_addr;
-  word_t                                   frame_a_inc;
-  logic                                    frame_b_valid;
-  logic                                    frame_b_bank;
-  logic [ENTRY_W-1:0]                      frame_b_addr;
-  word_t                                   frame_b_inc;
-  word_t                                   frame_b_old;
-  logic                                    frame_c_valid;
-  logic                                    frame_c_bank;
-  logic [ENTRY_W-1:0]                      frame_c_addr;
-  word_t                                   frame_c_word;
-  logic                                    frame_d_valid;
-  logic                                    frame_d_bank;
-  logic [ENTRY_W-1:0]                      frame_d_addr;
-  word_t                                   frame_d_word;
+  logic                frame_a_valid;
+  logic  [ENTRY_W-1:0] frame_a_addr;
+  word_t               frame_a_inc;
+  logic                frame_b_valid;
+  logic                frame_b_bank;
+  logic  [ENTRY_W-1:0] frame_b_addr;
+  word_t               frame_b_inc;
+  word_t               frame_b_old;
+  logic                frame_c_valid;
+  logic                frame_c_bank;
+  logic  [ENTRY_W-1:0] frame_c_addr;
+  word_t               frame_c_word;
+  logic                frame_d_valid;
+  logic                frame_d_bank;
+  logic  [ENTRY_W-1:0] frame_d_addr;
+  word_t               frame_d_word;
 
   always_comb begin
     if (watch_stream_r) begin
@@ -403,22 +404,22 @@ module btn_stat_capture_formal
   end
 
   // BACKPRESSURE UNIT
-  logic                                    flush_a_valid;
-  logic [ENTRY_W-1:0]                      flush_a_addr;
-  count_t                                  flush_a_inc;
-  logic                                    flush_b_valid;
-  logic                                    flush_b_bank;
-  logic [ENTRY_W-1:0]                      flush_b_addr;
-  count_t                                  flush_b_inc;
-  count_t                                  flush_b_old;
-  logic                                    flush_c_valid;
-  logic                                    flush_c_bank;
-  logic [ENTRY_W-1:0]                      flush_c_addr;
-  count_t                                  flush_c_word;
-  logic                                    flush_d_valid;
-  logic                                    flush_d_bank;
-  logic [ENTRY_W-1:0]                      flush_d_addr;
-  count_t                                  flush_d_word;
+  logic                 flush_a_valid;
+  logic   [ENTRY_W-1:0] flush_a_addr;
+  count_t               flush_a_inc;
+  logic                 flush_b_valid;
+  logic                 flush_b_bank;
+  logic   [ENTRY_W-1:0] flush_b_addr;
+  count_t               flush_b_inc;
+  count_t               flush_b_old;
+  logic                 flush_c_valid;
+  logic                 flush_c_bank;
+  logic   [ENTRY_W-1:0] flush_c_addr;
+  count_t               flush_c_word;
+  logic                 flush_d_valid;
+  logic                 flush_d_bank;
+  logic   [ENTRY_W-1:0] flush_d_addr;
+  count_t               flush_d_word;
 
   always_comb begin
     if (watch_stream_r) begin
@@ -459,33 +460,33 @@ module btn_stat_capture_formal
   end
 
   // WATCHED STREAM FLOPS
-  logic               unit_in_frame;
-  logic [ENTRY_W-1:0] unit_in_entry;
-  count_t             unit_stalls;
+  logic                 unit_in_frame;
+  logic   [ENTRY_W-1:0] unit_in_entry;
+  count_t               unit_stalls;
 
   assign unit_in_frame = u_stat.in_frame_r[watch_stream_r];
   assign unit_in_entry = u_stat.in_entry_r[watch_stream_r];
   assign unit_stalls   = u_stat.stall_count_r[watch_stream_r];
 
   // WATCHED ENTRY IN FLIGHT AND STORED, PER BANK
-  logic   [BANKS-1:0] frame_b;
-  logic   [BANKS-1:0] frame_c;
-  logic   [BANKS-1:0] frame_d;
-  logic   [BANKS-1:0] frame_stale;
-  word_t  [BANKS-1:0] frame_stored;
-  word_t  [BANKS-1:0] frame_value;
-  word_t  [BANKS-1:0] frame_settled;
-  word_t  [BANKS-1:0] frame_expected;
-  word_t  [BANKS-1:0] frame_interval;
-  logic   [BANKS-1:0] flush_b;
-  logic   [BANKS-1:0] flush_c;
-  logic   [BANKS-1:0] flush_d;
-  logic   [BANKS-1:0] flush_stale;
-  count_t [BANKS-1:0] flush_stored;
-  count_t [BANKS-1:0] flush_value;
-  count_t [BANKS-1:0] flush_settled;
-  count_t [BANKS-1:0] flush_expected;
-  count_t [BANKS-1:0] flush_interval;
+  logic   [  BANKS-1:0] frame_b;
+  logic   [  BANKS-1:0] frame_c;
+  logic   [  BANKS-1:0] frame_d;
+  logic   [  BANKS-1:0] frame_stale;
+  word_t  [  BANKS-1:0] frame_stored;
+  word_t  [  BANKS-1:0] frame_value;
+  word_t  [  BANKS-1:0] frame_settled;
+  word_t  [  BANKS-1:0] frame_expected;
+  word_t  [  BANKS-1:0] frame_interval;
+  logic   [  BANKS-1:0] flush_b;
+  logic   [  BANKS-1:0] flush_c;
+  logic   [  BANKS-1:0] flush_d;
+  logic   [  BANKS-1:0] flush_stale;
+  count_t [  BANKS-1:0] flush_stored;
+  count_t [  BANKS-1:0] flush_value;
+  count_t [  BANKS-1:0] flush_settled;
+  count_t [  BANKS-1:0] flush_expected;
+  count_t [  BANKS-1:0] flush_interval;
   logic   [ENTRY_W-1:0] pending_entry;
 
   always_comb begin
@@ -530,24 +531,24 @@ module btn_stat_capture_formal
   // deliveries on the egress port.
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_window
     if ((s == 0) || (BUILD == BUILD_RX2)) begin : g_kept
-      logic                    frame;
-      logic [   ITER_W-1:0]    iterations_r;
-      logic [WIN_FRAMES_W-1:0] frames_r;
-      count_t                  sum_r;
-      logic [WIN_FRAMES_W-1:0] frames_nxt;
-      count_t                  sum_nxt;
-      logic                    complete;
-      logic                    complete_r;
-      count_t                  mean;
-      count_t                  mean_r;
-      count_t                  mean_d_r;
-      logic [ WIN_COUNT_W-1:0] windows_r;
-      logic [ WIN_COUNT_W-1:0] windows_d_r;
-      logic                    unit_frame;
-      logic [WIN_FRAMES_W-1:0] unit_frames;
-      logic [   WIN_SUM_W-1:0] unit_sum;
-      logic [  WIN_LOG2_W-1:0] unit_log2n;
-      logic [      ITER_W-1:0] unit_iterations;
+      logic                      frame;
+      logic   [      ITER_W-1:0] iterations_r;
+      logic   [WIN_FRAMES_W-1:0] frames_r;
+      count_t                    sum_r;
+      logic   [WIN_FRAMES_W-1:0] frames_nxt;
+      count_t                    sum_nxt;
+      logic                      complete;
+      logic                      complete_r;
+      count_t                    mean;
+      count_t                    mean_r;
+      count_t                    mean_d_r;
+      logic   [ WIN_COUNT_W-1:0] windows_r;
+      logic   [ WIN_COUNT_W-1:0] windows_d_r;
+      logic                      unit_frame;
+      logic   [WIN_FRAMES_W-1:0] unit_frames;
+      logic   [   WIN_SUM_W-1:0] unit_sum;
+      logic   [  WIN_LOG2_W-1:0] unit_log2n;
+      logic   [      ITER_W-1:0] unit_iterations;
 
       assign frame = i_out_valid && i_out_ready && i_out_last && (i_out_status.stream == 1'(s));
       assign frames_nxt = (i_win_restart ? '0 : frames_r) + 1'b1;
@@ -643,19 +644,19 @@ module btn_stat_capture_formal
   end
 
   // READ IN FLIGHT
-  logic                      unit_rd_data;
-  logic                      unit_rd_stream;
-  logic                      unit_rd_backpressure;
-  logic                      unit_rd_mapped;
-  logic [STAT_COUNTER_W-1:0] unit_rd_index;
-  word_t                     unit_frame_rd_data;
-  count_t                    unit_flush_rd_data;
+  logic                        unit_rd_data;
+  logic                        unit_rd_stream;
+  logic                        unit_rd_backpressure;
+  logic                        unit_rd_mapped;
+  logic   [STAT_COUNTER_W-1:0] unit_rd_index;
+  word_t                       unit_frame_rd_data;
+  count_t                      unit_flush_rd_data;
 
-  assign unit_rd_data         = u_stat.rd_data_r;
-  assign unit_rd_stream       = u_stat.rd_stream_r;
+  assign unit_rd_data = u_stat.rd_data_r;
+  assign unit_rd_stream = u_stat.rd_stream_r;
   assign unit_rd_backpressure = u_stat.rd_backpressure_r;
-  assign unit_rd_mapped       = u_stat.rd_mapped_r;
-  assign unit_rd_index        = u_stat.rd_index_r;
+  assign unit_rd_mapped = u_stat.rd_mapped_r;
+  assign unit_rd_index = u_stat.rd_index_r;
   assign unit_frame_rd_data   = watch_stream_r ? u_stat.g_stream[1].u_frames.o_rd_data
                                                : u_stat.g_stream[0].u_frames.o_rd_data;
   assign unit_flush_rd_data   = watch_stream_r ? u_stat.g_stream[1].u_backpressure.o_rd_data
