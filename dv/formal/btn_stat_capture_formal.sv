@@ -754,7 +754,8 @@ module btn_stat_capture_formal
     if (i_rst_n) begin
       cover (rd_ack && rd_watched && (rd_data != '0) && (32'(i_rd_counter) == STAT_BACKPRESSURE));
       cover (rd_ack && rd_watched && (rd_data != '0) && (32'(i_rd_counter) == STAT_CORRECTED));
-      cover (win_done[0]);
+      cover (win_done[NUM_STREAMS-1]);
+      cover (closing && stall);
     end
   end
 `endif

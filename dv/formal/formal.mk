@@ -11,6 +11,7 @@ FORMAL_TIMEOUT ?= 600
 
 # Bounded runs in which every cover statement of the wrappers must be reached
 FORMAL_COVERS := cover_rob cover_disp cover_ctab cover_core cover_stat cover_lbuf
+FORMAL_COVERS += statcap_cover
 
 formal_file = $(word 1,$(subst _, ,$*))
 formal_task = $(word 2,$(subst _, ,$*))

@@ -1,17 +1,22 @@
 [tasks]
 trx
 rx2
+cover
 
 [options]
-mode prove
-depth 1
+~cover: mode prove
+~cover: depth 1
+cover: mode cover
+cover: depth 12
 
 [engines]
-smtbmc bitwuzla
+~cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 trx: read_slang -D SYNTHESIS btn_pkg.sv btn_macro_1r1w_model.sv fakeregfile_64x64.sv fakeregfile_128x64.sv btn_ram_1r1w.sv btn_stat_rmw.sv btn_stat.sv btn_stat_capture_formal.sv --top btn_stat_capture_formal -GBUILD=0
 rx2: read_slang -D SYNTHESIS btn_pkg.sv btn_macro_1r1w_model.sv fakeregfile_64x64.sv fakeregfile_128x64.sv btn_ram_1r1w.sv btn_stat_rmw.sv btn_stat.sv btn_stat_capture_formal.sv --top btn_stat_capture_formal -GBUILD=1
+cover: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_macro_1r1w_model.sv fakeregfile_64x64.sv fakeregfile_128x64.sv btn_ram_1r1w.sv btn_stat_rmw.sv btn_stat.sv btn_stat_capture_formal.sv --top btn_stat_capture_formal -GBUILD=1
 prep -top btn_stat_capture_formal
 
 [files]
