@@ -128,6 +128,101 @@ the frozen bank, as the unit requires. ``btn_stat`` gives each stream its own
 units for frame counts and backpressure sums, so one update per cycle and unit
 is the highest event rate of both streams together.
 
+Event capture
+~~~~~~~~~~~~~
+
+``statcap`` (``btn_stat`` with both update units of each stream and their
+RAMs) proves that a STAT read returns the counts that the statistics section
+of ``doc/interface.rst`` assigns to the last completed interval. The wrapper
+picks one stream and one MCS entry, free inputs held after reset, and counts
+every event of that entry from the ports of ``btn_stat``:
+
+- A delivered frame counts in the cycle its last egress beat is accepted,
+  with the stream, entry and status on TUSER. It adds 1 to FRAMES, to
+  PARITY_FAIL when parity_ok is clear, to GOV_CUT when gov_cut is set and to
+  the ITER bin of its iteration count, and its flip count to CORRECTED. A
+  last beat held by TREADY low does not count.
+- In TRX, a frame of stream 1 counts in FRAMES when the encoder output
+  reports it.
+- A stall (TVALID high, TREADY low) is charged to the frame in progress, or
+  to the frame whose first beat is offered. The stalls of a frame are added
+  in the cycle its last beat is accepted or an abort closes it, and a stall
+  in the cycle of the abort goes to the next frame.
+
+An event in the cycle of a STAT_SNAP write belongs to the interval that the
+write ends. The properties are:
+
+- A STAT read of the entry returns the wrapper's count of the last completed
+  interval, for all 13 counters, which is 0 before the first snapshot. A read
+  of a counter index from 13 to 15 returns 0.
+- For each stream with an egress, WIN_MEAN, WINDOWS and the window
+  completion pulse equal those of a reference window. It adds the iterations
+  of every delivered frame and, at the 2^LOG2N-th frame, takes MEAN as the
+  sum shifted left by 8 and right by LOG2N, which is exact for a power of
+  two. A WIN_CFG restart clears the reference window before a frame delivered
+  in the cycle of the restart input, because that input follows the register
+  write by one cycle. In TRX the window outputs of stream 1 must stay 0.
+
+The proof runs at the product parameters, because ``btn_stat`` has no size
+parameter: 2 streams of 16 entries, 13 counters of 32 bits, and 2^12 frames
+at most per window. The frame count RAM of a bank is six ``fakeregfile_64x64``
+macros, modeled by their simulation model, and the backpressure RAM is flops.
+The wrapper assumes only the rules below of the ports of ``btn_stat``.
+
+=================================================  ===========================================
+Assumption                                         Reason
+=================================================  ===========================================
+Two snapshots are at least two cycles apart        STAT_SNAP is an APB write, and the register
+                                                   block completes one write in two cycles or
+                                                   more
+No snapshot while a STAT read is requested         A STAT read is an APB transfer of its own
+A read request holds, with its stream, entry and   The register block keeps the request and the
+counter, until its acknowledge                     captured address until the acknowledge
+Every TRX egress frame is of stream 0              The TRX egress delivers decoded frames only
+LOG2N is at most 12 and changes only in a cycle    WIN_CFG rejects larger values, and the
+with the window restart                            register and the restart both change in the
+                                                   cycle after the write
+TREADY is low in a cycle in which an abort         The ingress and the encoder input hold TREADY
+closes a frame                                     low in the cycle of an ING_ABORT write
+A stalled first beat stays offered with its TUSER  AXI4-Stream source rule
+Reset in the first cycle only                      As in every proof here
+=================================================  ===========================================
+
+The helper invariants tie the wrapper's counts to the word of the watched
+entry in both units, per bank, in the same way as the ``stat`` proof, with
+the registered event in front of stage B counted as well. They also tie the
+wrapper's record of the watched port to the frame flag, entry and stall sum
+of ``btn_stat``, the read in flight to the selected unit's read data, and the
+reference window to the frame count, sum, length and iteration registers of
+``btn_stat``. With them the induction closes at depth 1, so every frame
+counter of the entry is followed at once.
+
+We checked that the proof can fail. Each fault below was planted in a copy of
+``btn_stat.sv`` outside the repository. These are deliberate test faults, and
+none is in the RTL. Each copy ran in bounded mode (16 steps, TRX, Yices)
+twice, once with the whole wrapper and once with the helper invariants
+removed. The second run keeps only the read properties, or the read and
+window properties for the window fault. Every run failed, and the table
+gives the first failing step of each.
+
+================  ==========================================  ==============  ===========
+Fault             Change in the copy                          Whole wrapper   Without
+                                                                              helpers
+================  ==========================================  ==============  ===========
+Abort flush       An abort no longer ends the frame's         4 (helper)      6 (read)
+                  backpressure sum
+Stalled egress    A last egress beat counts without TREADY    2 (window)      7 (read)
+Snapshot side     An event in the snapshot cycle counts in    2 (helper)      4 (read)
+                  the next interval
+Window length     A window completes under the length of the  2 (window)      2 (window)
+                  completion cycle, not of the delivery
+================  ==========================================  ==============  ===========
+
+``make formal-cover`` runs ``statcap_cover`` on RX2 as well. It reaches a
+read of a nonzero BACKPRESSURE count of the watched entry (cycle 8), a read
+of a nonzero CORRECTED count (cycle 7), a completed window of stream 1
+(cycle 2) and a stall in the cycle of an abort that closes a frame (cycle 2).
+
 Completion bound
 ~~~~~~~~~~~~~~~~
 
@@ -249,8 +344,10 @@ Parts left out
 - ``stat`` runs with 2 counters of 3-bit increments and 4 entries. The counter
   width stays at 32 bits, because it is not a parameter of the unit. The
   live bank toggles at every snapshot, as in ``btn_stat``. The event capture
-  of ``btn_stat`` (the registered frame events, the backpressure flops and
-  their flush, and the read selection) is not proven.
+  of ``btn_stat`` is proven by ``statcap``.
+- ``statcap`` does not cover the HDR_DROP and LEN_ERR counters, which
+  ``btn_csr`` keeps, nor the wait states of a STAT read. The frame count RAM
+  is proven with the behavioural model of its macro.
 - ``ctab`` assumes that the register block holds a code-table request until
   its acknowledge, runs one APB access at a time and rejects a shadow write
   while the stream's commit is pending. Only the VALID and BANK fields of the
