@@ -197,6 +197,19 @@ reference window to the frame count, sum, length and iteration registers of
 ``btn_stat``. With them the induction closes at depth 1, so every frame
 counter of the entry is followed at once.
 
+The proof uses k-induction with Bitwuzla. With Yices, the induction step of a
+reduced run (stream 0 and the frame counts only) did not finish in three
+minutes, while Bitwuzla took 90 s. The runtimes are from one run of each
+target, one after the other, on the shared 8-core machine at a load average
+near 11. Together they take longer than all the other proofs.
+
+============  =====  ======================  =====  ======  ========
+Run           Build  Engine                  Depth  Result  Runtime
+============  =====  ======================  =====  ======  ========
+statcap_trx   TRX    k-induction, Bitwuzla   1      pass    251 s
+statcap_rx2   RX2    k-induction, Bitwuzla   1      pass    272 s
+============  =====  ======================  =====  ======  ========
+
 We checked that the proof can fail. Each fault below was planted in a copy of
 ``btn_stat.sv`` outside the repository. These are deliberate test faults, and
 none is in the RTL. Each copy ran in bounded mode (16 steps, TRX, Yices)
