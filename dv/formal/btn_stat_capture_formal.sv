@@ -2,7 +2,8 @@
 module btn_stat_capture_formal
   import btn_pkg::*;
 #(
-    parameter int BUILD = BUILD_TRX
+    parameter int BUILD  = BUILD_TRX,
+    parameter int STREAM = 0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -32,7 +33,6 @@ module btn_stat_capture_formal
     input logic [STAT_COUNTER_W-1:0]                 i_rd_counter,
 
     // WATCHED ENTRY
-    input logic               i_watch_stream,
     input logic [ENTRY_W-1:0] i_watch_entry
 );
 
@@ -79,17 +79,17 @@ module btn_stat_capture_formal
   end
 
   // WATCHED ENTRY
-  logic               watch_stream_r;
+  logic               watch_stream;
   logic [ENTRY_W-1:0] watch_entry_r;
 
+  assign watch_stream = 1'(STREAM);
+
   always_ff @(posedge i_clk) begin
-    watch_stream_r <= i_watch_stream;
-    watch_entry_r  <= i_watch_entry;
+    watch_entry_r <= i_watch_entry;
   end
 
   always_comb begin
     if (started_r) begin
-      assume (i_watch_stream == watch_stream_r);
       assume (i_watch_entry == watch_entry_r);
     end
   end
@@ -138,11 +138,11 @@ module btn_stat_capture_formal
   logic [ENTRY_W-1:0] in_entry;
   logic               in_abort;
 
-  assign in_valid = i_in_valid[watch_stream_r];
-  assign in_ready = i_in_ready[watch_stream_r];
-  assign in_last  = i_in_last[watch_stream_r];
-  assign in_entry = i_in_entry[watch_stream_r];
-  assign in_abort = i_in_abort[watch_stream_r];
+  assign in_valid = i_in_valid[watch_stream];
+  assign in_ready = i_in_ready[watch_stream];
+  assign in_last  = i_in_last[watch_stream];
+  assign in_entry = i_in_entry[watch_stream];
+  assign in_abort = i_in_abort[watch_stream];
 
   // FRAMES ON THE WATCHED PORT
   // A stall is charged to the frame in progress, or to the frame whose first
@@ -204,9 +204,9 @@ module btn_stat_capture_formal
   count_t flush_inc;
 
   assign delivered = i_out_valid && i_out_ready && i_out_last
-      && (i_out_status.stream == watch_stream_r) && (i_out_status.entry == watch_entry_r)
-      && !((BUILD == BUILD_TRX) && watch_stream_r);
-  assign encoded = (BUILD == BUILD_TRX) && watch_stream_r && i_cw_done
+      && (i_out_status.stream == watch_stream) && (i_out_status.entry == watch_entry_r)
+      && !((BUILD == BUILD_TRX) && watch_stream);
+  assign encoded = (BUILD == BUILD_TRX) && watch_stream && i_cw_done
       && (i_cw_entry == watch_entry_r);
   assign flush_inc = frame_end ? watched_stalls_r : '0;
 
@@ -366,7 +366,7 @@ module btn_stat_capture_formal
   word_t               frame_d_word;
 
   always_comb begin
-    if (watch_stream_r) begin
+    if (watch_stream) begin
       frame_a_valid = u_stat.g_stream[1].u_frames.i_valid;
       frame_a_addr  = u_stat.g_stream[1].u_frames.i_addr;
       frame_a_inc   = widen(u_stat.g_stream[1].u_frames.i_inc);
@@ -422,7 +422,7 @@ module btn_stat_capture_formal
   count_t               flush_d_word;
 
   always_comb begin
-    if (watch_stream_r) begin
+    if (watch_stream) begin
       flush_a_valid = u_stat.g_stream[1].u_backpressure.i_valid;
       flush_a_addr  = u_stat.g_stream[1].u_backpressure.i_addr;
       flush_a_inc   = u_stat.g_stream[1].u_backpressure.i_inc;
@@ -464,9 +464,9 @@ module btn_stat_capture_formal
   logic   [ENTRY_W-1:0] unit_in_entry;
   count_t               unit_stalls;
 
-  assign unit_in_frame = u_stat.in_frame_r[watch_stream_r];
-  assign unit_in_entry = u_stat.in_entry_r[watch_stream_r];
-  assign unit_stalls   = u_stat.stall_count_r[watch_stream_r];
+  assign unit_in_frame = u_stat.in_frame_r[watch_stream];
+  assign unit_in_entry = u_stat.in_entry_r[watch_stream];
+  assign unit_stalls   = u_stat.stall_count_r[watch_stream];
 
   // WATCHED ENTRY IN FLIGHT AND STORED, PER BANK
   logic   [  BANKS-1:0] frame_b;
@@ -491,8 +491,8 @@ module btn_stat_capture_formal
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      frame_stale[b] = frame_stale_all[watch_stream_r][b];
-      frame_stored[b] = frame_stored_all[watch_stream_r][b];
+      frame_stale[b] = frame_stale_all[watch_stream][b];
+      frame_stored[b] = frame_stored_all[watch_stream][b];
       frame_b[b] = frame_b_valid && (frame_b_bank == 1'(b)) && (frame_b_addr == watch_entry_r);
       frame_c[b] = frame_c_valid && (frame_c_bank == 1'(b)) && (frame_c_addr == watch_entry_r);
       frame_d[b] = frame_d_valid && (frame_d_bank == 1'(b)) && (frame_d_addr == watch_entry_r);
@@ -507,8 +507,8 @@ module btn_stat_capture_formal
       end
       frame_interval[b] = (live == 1'(b)) ? frame_current_r : frame_completed_r;
 
-      flush_stale[b] = flush_stale_all[watch_stream_r][b];
-      flush_stored[b] = flush_stored_all[watch_stream_r][b];
+      flush_stale[b] = flush_stale_all[watch_stream][b];
+      flush_stored[b] = flush_stored_all[watch_stream][b];
       flush_b[b] = flush_b_valid && (flush_b_bank == 1'(b)) && (flush_b_addr == watch_entry_r);
       flush_c[b] = flush_c_valid && (flush_c_bank == 1'(b)) && (flush_c_addr == watch_entry_r);
       flush_d[b] = flush_d_valid && (flush_d_bank == 1'(b)) && (flush_d_addr == watch_entry_r);
@@ -527,8 +527,8 @@ module btn_stat_capture_formal
   end
 
   // WINDOWED MEAN
-  // Each window of a stream with an egress is followed from its frame
-  // deliveries on the egress port.
+  // The window of the watched stream is followed from its frame deliveries on
+  // the egress port.
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_window
     if ((s == 0) || (BUILD == BUILD_RX2)) begin : g_kept
       logic                      frame;
@@ -592,7 +592,7 @@ module btn_stat_capture_formal
       assign unit_iterations = u_stat.out_iterations_r;
 
       always_comb begin
-        if (i_rst_n) begin
+        if (i_rst_n && (s == STREAM)) begin
           // the mean, the window count and the completion pulse
           assert (win_done[s] == complete_r);
           assert (count_t'(win_mean[s]) == mean_d_r);
@@ -634,7 +634,7 @@ module btn_stat_capture_formal
       end
     end else begin : g_absent
       always_comb begin
-        if (i_rst_n) begin
+        if (i_rst_n && (s == STREAM)) begin
           assert (win_done[s] == 1'b0);
           assert (win_mean[s] == '0);
           assert (win_count[s] == '0);
@@ -657,16 +657,16 @@ module btn_stat_capture_formal
   assign unit_rd_backpressure = u_stat.rd_backpressure_r;
   assign unit_rd_mapped = u_stat.rd_mapped_r;
   assign unit_rd_index = u_stat.rd_index_r;
-  assign unit_frame_rd_data   = watch_stream_r ? u_stat.g_stream[1].u_frames.o_rd_data
+  assign unit_frame_rd_data   = watch_stream ? u_stat.g_stream[1].u_frames.o_rd_data
                                                : u_stat.g_stream[0].u_frames.o_rd_data;
-  assign unit_flush_rd_data   = watch_stream_r ? u_stat.g_stream[1].u_backpressure.o_rd_data
+  assign unit_flush_rd_data   = watch_stream ? u_stat.g_stream[1].u_backpressure.o_rd_data
                                                : u_stat.g_stream[0].u_backpressure.o_rd_data;
 
   // PROPERTIES
   logic   rd_watched;
   count_t rd_expected;
 
-  assign rd_watched = (i_rd_stream == watch_stream_r) && (i_rd_entry == watch_entry_r);
+  assign rd_watched = (i_rd_stream == watch_stream) && (i_rd_entry == watch_entry_r);
 
   always_comb begin
     rd_expected = '0;

@@ -6,7 +6,7 @@ SBY ?= sby
 # Each run is a .sby file in this folder, with its task after an underscore.
 # A run that exceeds FORMAL_TIMEOUT seconds is killed and fails the target.
 FORMAL_RUNS := rob_trx rob_rx2 disp_trx disp_rx2 ctab core stat lbuf_trx lbuf_rx2
-FORMAL_RUNS += statcap_trx statcap_rx2
+FORMAL_RUNS += statcap_trxs0 statcap_trxs1 statcap_rx2s0 statcap_rx2s1
 FORMAL_TIMEOUT ?= 600
 
 # Bounded runs in which every cover statement of the wrappers must be reached

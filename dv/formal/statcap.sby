@@ -1,6 +1,8 @@
 [tasks]
-trx
-rx2
+trxs0
+trxs1
+rx2s0
+rx2s1
 cover
 
 [options]
@@ -14,9 +16,11 @@ cover: depth 12
 cover: smtbmc yices
 
 [script]
-trx: read_slang -D SYNTHESIS btn_pkg.sv btn_macro_1r1w_model.sv fakeregfile_64x64.sv fakeregfile_128x64.sv btn_ram_1r1w.sv btn_stat_rmw.sv btn_stat.sv btn_stat_capture_formal.sv --top btn_stat_capture_formal -GBUILD=0
-rx2: read_slang -D SYNTHESIS btn_pkg.sv btn_macro_1r1w_model.sv fakeregfile_64x64.sv fakeregfile_128x64.sv btn_ram_1r1w.sv btn_stat_rmw.sv btn_stat.sv btn_stat_capture_formal.sv --top btn_stat_capture_formal -GBUILD=1
-cover: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_macro_1r1w_model.sv fakeregfile_64x64.sv fakeregfile_128x64.sv btn_ram_1r1w.sv btn_stat_rmw.sv btn_stat.sv btn_stat_capture_formal.sv --top btn_stat_capture_formal -GBUILD=1
+trxs0: read_slang -D SYNTHESIS btn_pkg.sv btn_macro_1r1w_model.sv fakeregfile_64x64.sv fakeregfile_128x64.sv btn_ram_1r1w.sv btn_stat_rmw.sv btn_stat.sv btn_stat_capture_formal.sv --top btn_stat_capture_formal -GBUILD=0 -GSTREAM=0
+trxs1: read_slang -D SYNTHESIS btn_pkg.sv btn_macro_1r1w_model.sv fakeregfile_64x64.sv fakeregfile_128x64.sv btn_ram_1r1w.sv btn_stat_rmw.sv btn_stat.sv btn_stat_capture_formal.sv --top btn_stat_capture_formal -GBUILD=0 -GSTREAM=1
+rx2s0: read_slang -D SYNTHESIS btn_pkg.sv btn_macro_1r1w_model.sv fakeregfile_64x64.sv fakeregfile_128x64.sv btn_ram_1r1w.sv btn_stat_rmw.sv btn_stat.sv btn_stat_capture_formal.sv --top btn_stat_capture_formal -GBUILD=1 -GSTREAM=0
+rx2s1: read_slang -D SYNTHESIS btn_pkg.sv btn_macro_1r1w_model.sv fakeregfile_64x64.sv fakeregfile_128x64.sv btn_ram_1r1w.sv btn_stat_rmw.sv btn_stat.sv btn_stat_capture_formal.sv --top btn_stat_capture_formal -GBUILD=1 -GSTREAM=1
+cover: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_macro_1r1w_model.sv fakeregfile_64x64.sv fakeregfile_128x64.sv btn_ram_1r1w.sv btn_stat_rmw.sv btn_stat.sv btn_stat_capture_formal.sv --top btn_stat_capture_formal -GBUILD=1 -GSTREAM=1
 prep -top btn_stat_capture_formal
 
 [files]
