@@ -38,7 +38,7 @@ module btn_stat_capture_formal
 
   localparam int BANKS = 2;
   localparam int FRAME_COUNTERS = STAT_COUNTERS - 1;
-  localparam int MACRO_WIDTH = 64;
+  localparam int MACRO_WIDTH = 64;  // fakeregfile_64x64 tiles of the frame RAM
   localparam int FRAME_COLUMNS = (FRAME_COUNTERS * STAT_W + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int WIN_FRAMES_W = WIN_LOG2_MAX + 1;
   localparam int WIN_SUM_W = WIN_LOG2_MAX + ITER_W;
