@@ -134,8 +134,9 @@ Event capture
 ``statcap`` (``btn_stat`` with both update units of each stream and their
 RAMs) proves that a STAT read returns the counts that the statistics section
 of ``doc/interface.rst`` assigns to the last completed interval. The wrapper
-picks one stream and one MCS entry, free inputs held after reset, and counts
-every event of that entry from the ports of ``btn_stat``:
+watches one stream, a parameter with one run per stream and build, and one
+MCS entry, a free input held after reset. It counts every event of that
+entry from the ports of ``btn_stat``:
 
 - A delivered frame counts in the cycle its last egress beat is accepted,
   with the stream, entry and status on TUSER. It adds 1 to FRAMES, to
@@ -155,7 +156,7 @@ write ends. The properties are:
 - A STAT read of the entry returns the wrapper's count of the last completed
   interval, for all 13 counters, which is 0 before the first snapshot. A read
   of a counter index from 13 to 15 returns 0.
-- For each stream with an egress, WIN_MEAN, WINDOWS and the window
+- When the watched stream has an egress, its WIN_MEAN, WINDOWS and window
   completion pulse equal those of a reference window. It adds the iterations
   of every delivered frame and, at the 2^LOG2N-th frame, takes MEAN as the
   sum shifted left by 8 and right by LOG2N, which is exact for a power of
@@ -198,25 +199,28 @@ reference window to the frame count, sum, length and iteration registers of
 counter of the entry is followed at once.
 
 The proof uses k-induction with Bitwuzla. With Yices, the induction step of a
-reduced run (stream 0 and the frame counts only) did not finish in three
-minutes, while Bitwuzla took 90 s. The runtimes are from one run of each
-target, one after the other, on the shared 8-core machine at a load average
-near 11. Together they take longer than all the other proofs.
+reduced run (stream 0 and the frame counts only) had not finished after two
+minutes when it was stopped, while Bitwuzla took 90 s. A run with the stream as a free input
+took 251 s (TRX) and 272 s (RX2), so the stream is a parameter instead. The
+runtimes are from one run of each target, one after the other, on the shared
+8-core machine at a load average near 6. The four runs take 293 s together.
 
-============  =====  ======================  =====  ======  ========
-Run           Build  Engine                  Depth  Result  Runtime
-============  =====  ======================  =====  ======  ========
-statcap_trx   TRX    k-induction, Bitwuzla   1      pass    251 s
-statcap_rx2   RX2    k-induction, Bitwuzla   1      pass    272 s
-============  =====  ======================  =====  ======  ========
+=============  =====  ======  ======================  =====  ======  ========
+Run            Build  Stream  Engine                  Depth  Result  Runtime
+=============  =====  ======  ======================  =====  ======  ========
+statcap_trxs0  TRX    0       k-induction, Bitwuzla   1      pass    94 s
+statcap_trxs1  TRX    1       k-induction, Bitwuzla   1      pass    56 s
+statcap_rx2s0  RX2    0       k-induction, Bitwuzla   1      pass    72 s
+statcap_rx2s1  RX2    1       k-induction, Bitwuzla   1      pass    71 s
+=============  =====  ======  ======================  =====  ======  ========
 
 We checked that the proof can fail. Each fault below was planted in a copy of
 ``btn_stat.sv`` outside the repository. These are deliberate test faults, and
-none is in the RTL. Each copy ran in bounded mode (16 steps, TRX, Yices)
-twice, once with the whole wrapper and once with the helper invariants
-removed. The second run keeps only the read properties, or the read and
-window properties for the window fault. Every run failed, and the table
-gives the first failing step of each.
+none is in the RTL. Each copy ran in bounded mode (16 steps, Yices) as
+``trxs0`` twice, once with the whole wrapper and once with the helper
+invariants removed. The second run keeps only the read properties, or the
+read and window properties for the window fault. Every run failed, and the
+table gives the first failing step of each.
 
 ================  ==========================================  ==============  ===========
 Fault             Change in the copy                          Whole wrapper   Without
@@ -224,17 +228,18 @@ Fault             Change in the copy                          Whole wrapper   Wi
 ================  ==========================================  ==============  ===========
 Abort flush       An abort no longer ends the frame's         4 (helper)      6 (read)
                   backpressure sum
-Stalled egress    A last egress beat counts without TREADY    2 (window)      7 (read)
+Stalled egress    A last egress beat counts without TREADY    2 (helper)      7 (read)
 Snapshot side     An event in the snapshot cycle counts in    2 (helper)      4 (read)
                   the next interval
 Window length     A window completes under the length of the  2 (window)      2 (window)
                   completion cycle, not of the delivery
 ================  ==========================================  ==============  ===========
 
-``make formal-cover`` runs ``statcap_cover`` on RX2 as well. It reaches a
-read of a nonzero BACKPRESSURE count of the watched entry (cycle 8), a read
-of a nonzero CORRECTED count (cycle 7), a completed window of stream 1
-(cycle 2) and a stall in the cycle of an abort that closes a frame (cycle 2).
+``make formal-cover`` runs ``statcap_cover`` (20 s) on RX2, stream 1, as
+well. It reaches a read of a nonzero BACKPRESSURE count of the watched entry
+(cycle 8), a read of a nonzero CORRECTED count (cycle 7), a completed window
+of stream 1 (cycle 2) and a stall in the cycle of an abort that closes a
+frame (cycle 2).
 
 Completion bound
 ~~~~~~~~~~~~~~~~
