@@ -267,7 +267,9 @@ Every proof is unbounded. The dispatcher proofs use abc pdr, and the others
 use k-induction, where the depth is the induction length. K-induction runs
 with Yices except in the LLR buffer proofs. Their induction step took over
 eight minutes in Yices and about ten seconds in Bitwuzla, so they use
-Bitwuzla.
+Bitwuzla. The event capture runs use Bitwuzla as well. They were added
+after the run below, and a later run of ``make formal`` with them took 404 s
+in all at a load average near 7.
 
 Runtimes are from one run of ``make formal`` (127 s in all) on the shared
 8-core machine with a load average near 10. A run of the same proofs at a
