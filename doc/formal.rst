@@ -186,6 +186,7 @@ with the window restart                            register and the restart both
 TREADY is low in a cycle in which an abort         The ingress and the encoder input hold TREADY
 closes a frame                                     low in the cycle of an ING_ABORT write
 A stalled first beat stays offered with its TUSER  AXI4-Stream source rule
+LOG2N is at its reset value in reset               WIN_CFG is reset with the unit's own copy
 Reset in the first cycle only                      As in every proof here
 =================================================  ===========================================
 

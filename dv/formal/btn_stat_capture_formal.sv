@@ -278,6 +278,13 @@ module btn_stat_capture_formal
 
   // PORT CONTRACT
   always_comb begin
+    // WIN_CFG holds its reset value in reset, as the unit's own copy does
+    if (!i_rst_n) begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        assume (32'(i_win_log2n[s]) == WIN_LOG2_RESET);
+      end
+    end
+
     if (i_rst_n) begin
       // STAT_SNAP is a register write, and two writes are at least two cycles apart
       assume (!(i_snapshot && snapshot_r));
