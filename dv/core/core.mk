@@ -12,8 +12,12 @@ PYTHON ?= python3
 CORE_RTL_F := $(CORE_ROOT)/rtl/btn_core.f
 CORE_DEPS := $(CORE_RTL_F) $(wildcard $(CORE_ROOT)/rtl/*.sv $(CORE_ROOT)/rtl/macros/*.sv) $(CORE_DV)/btn_core_tb.sv
 CORE_JOBS ?= 0
+# The hot code is compiled at -O1 instead of Verilator's -Os, which compiles
+# faster and runs no slower
+CORE_OPT ?= -O1
 CORE_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-initial unique --x-assign unique -j $(CORE_JOBS) --top-module btn_core_tb
+	--x-initial unique --x-assign unique -j $(CORE_JOBS) --top-module btn_core_tb \
+	-MAKEFLAGS OPT_FAST=$(CORE_OPT)
 CORE_RUN_FLAGS := +seed=$(CORE_SEED) +verilator+rand+reset+2 +verilator+seed+$(CORE_SEED)
 
 # The builds at each Z listed in CORE_COVERAGE carry coverage, and each of

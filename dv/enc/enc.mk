@@ -13,8 +13,12 @@ ENC_RTL := $(addprefix $(ENC_ROOT)/rtl/,btn_pkg.sv btn_enc_pkg.sv macros/btn_mac
 	btn_mcs_lookup.sv btn_enc_in.sv btn_enc_acc.sv btn_enc_par.sv btn_enc_out.sv btn_enc.sv)
 ENC_DEPS := $(ENC_RTL) $(ENC_DV)/btn_enc_tb.sv
 ENC_JOBS ?= 3
+# The hot code is compiled at -O1 instead of Verilator's -Os, which compiles
+# faster and runs no slower
+ENC_OPT ?= -O1
 ENC_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-initial unique --x-assign unique -j $(ENC_JOBS) --top-module btn_enc_tb
+	--x-initial unique --x-assign unique -j $(ENC_JOBS) --top-module btn_enc_tb \
+	-MAKEFLAGS OPT_FAST=$(ENC_OPT)
 ENC_RUN_FLAGS := +seed=$(ENC_SEED) +verilator+rand+reset+2 +verilator+seed+$(ENC_SEED)
 
 # The builds at each Z listed in ENC_COVERAGE carry coverage, and each of

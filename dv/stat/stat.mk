@@ -12,8 +12,12 @@ STAT_RTL := rtl/btn_pkg.sv rtl/macros/btn_macro_1r1w_model.sv rtl/macros/fakereg
 STAT_SOURCES := $(addprefix $(STAT_ROOT)/,$(STAT_RTL) dv/stat/btn_stat_tb.sv)
 CSR_RTL := rtl/btn_pkg.sv rtl/btn_csr.sv
 CSR_SOURCES := $(addprefix $(STAT_ROOT)/,$(CSR_RTL) dv/stat/btn_csr_tb.sv)
+# The hot code is compiled at -O1 instead of Verilator's -Os, which compiles
+# faster and runs no slower
+STAT_OPT ?= -O1
 STAT_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
-  -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps -j $(STAT_JOBS)
+  -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps -j $(STAT_JOBS) \
+  -MAKEFLAGS OPT_FAST=$(STAT_OPT)
 
 # With STAT_COVERAGE set, each run writes coverage.dat beside its log
 STAT_COVERAGE ?=

@@ -55,9 +55,12 @@ TOPTB_SVA := $(addprefix $(TOPTB_ROOT)/dv/formal/,btn_top_sva.sv btn_ctab_sva.sv
   btn_stat_sva.sv btn_lbuf_record.sv btn_lbuf_sva.sv btn_sva_bind.sv)
 TOPTB_SOURCES := $(wildcard $(TOPTB_ROOT)/rtl/*.sv $(TOPTB_ROOT)/rtl/macros/*.sv) $(wildcard $(TOPTB_ROOT)/rtl/*.f) \
   $(TOPTB_ROOT)/dv/top/btn_tb_pkg.sv $(TOPTB_ROOT)/dv/top/btn_top_tb.sv $(TOPTB_SVA)
+# Verilator compiles the model's hot code at -Os. At -O1 the core's large files
+# compile in about half the time, and the tests run no slower.
+TOPTB_OPT ?= -O1
 TOPTB_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --top-module btn_top_tb \
-  -j $(TOPTB_JOBS)
+  -j $(TOPTB_JOBS) -MAKEFLAGS OPT_FAST=$(TOPTB_OPT)
 # COVERAGE
 # The configurations in TOPTB_COVERAGE carry line and user coverage, and every
 # run writes coverage.dat into its test folder. The Makefile lists the Z = 16
