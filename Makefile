@@ -45,7 +45,9 @@ ELAB_RUNS := trx.64.8 rx2.64.8 trx.4.2 rx2.4.2 core.16.1
 
 all: ci
 
-ci: lint test elab formal mutants coverage
+# The longest chains go first: the Z = 64 top-level builds and their runs,
+# then the mutant baselines and their rows. The short checks fill the gaps.
+ci: test mutants lint elab formal coverage
 
 lint: $(addprefix lint-verilator-,$(LINT_RUNS)) $(addprefix lint-slang-,$(LINT_RUNS))
 	@echo "lint: $(words $(LINT_RUNS)) builds clean in Verilator and slang"
@@ -111,9 +113,9 @@ TOPTB_COVERAGE := $(if $(COVERAGE),trx_z16 rx2_z16)
 
 include $(wildcard $(SUITE_FILES))
 MISSING_SUITES := $(filter-out $(wildcard $(SUITE_FILES)),$(SUITE_FILES))
-TEST_SUITES := model-test $(if $(wildcard dv/core/core.mk),core-test) \
-  $(if $(wildcard dv/enc/enc.mk),enc-test) $(if $(wildcard dv/stat/stat.mk),stat-test) \
-  $(if $(wildcard dv/top/top.mk),toptb-test)
+TEST_SUITES := $(if $(wildcard dv/top/top.mk),toptb-test) \
+  $(if $(wildcard dv/enc/enc.mk),enc-test) $(if $(wildcard dv/core/core.mk),core-test) \
+  $(if $(wildcard dv/stat/stat.mk),stat-test) model-test
 
 test: $(TEST_SUITES)
 ifneq ($(MISSING_SUITES),)

@@ -107,8 +107,9 @@ $(TOPTB_OUT)/%/obj/btn_top_tb: $(TOPTB_SOURCES) $(TOPTB_COV_SOURCES) $(TOPTB_OUT
 FORCE:
 
 # A build that fails leaves no binary, and the runner then fails its tests
+# The Z = 64 builds take longest, so they start first
 toptb-bins:
-	-$(TOPTB_SUBMAKE) $(foreach c,trx_z16 rx2_z16 trx_z64 rx2_z64,$(call TOPTB_BIN,$(c)))
+	-$(TOPTB_SUBMAKE) $(foreach c,trx_z64 rx2_z64 trx_z16 rx2_z16,$(call TOPTB_BIN,$(c)))
 
 # TEST RUNS
 toptb-test: toptb-bins
