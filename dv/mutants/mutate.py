@@ -823,12 +823,22 @@ def run(args):
         job.base = next((base for base in baselines
                          if (base.suite, base.config) == (job.suite, job.config)), None)
 
+    # A row holds its worker while it waits for its baseline. The top-level
+    # baselines take longest and go first, then the others by their row count.
+    # The rows queue in the opposite order, so those of the quick baselines run
+    # while the top-level ones still build.
+    users = {base.name: sum(job.base is base for job in jobs) for base in baselines}
+    first = sorted(baselines, key=lambda base: (base.suite != "top", -users[base.name]))
+    order = {base.name: index for index, base in enumerate(first)}
+    queued = sorted((job for job in jobs if job.verdict is None),
+                    key=lambda job: -order[job.base.name] if job.base else -len(first))
+
     start = time.time()
     if not make_vectors(bases, args):
         problems.append("core vectors could not be generated")
         runnable = []
     else:
-        runnable = baselines + [job for job in jobs if job.verdict is None]
+        runnable = first + queued
     stop = threading.Event()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(do_job, job, args, stop) for job in runnable]
