@@ -140,6 +140,12 @@ baseline's, taking the baseline's objects for the rest. A row therefore waits
 until the baseline of its configuration is built, and the baseline objects
 are deleted only after the last row.
 
+Every baseline is started before any row, the top-level ones first because
+they take longest, then the others by their number of rows. The rows queue
+in the opposite order, so the rows of the quick baselines run while the
+top-level baselines still build. A waiting row holds one of the
+``MUTANTS_JOBS`` workers.
+
 Before the comparison, the row's own folder name is replaced by the
 baseline's in every generated file, because Verilator writes absolute source
 paths into its messages. A message printed by a reused object will therefore
@@ -169,9 +175,18 @@ take 509 s of build time between them. Rows 2 and 4 were still compiled in
 full (about 195 s each), because their faults change the temporaries that
 Verilator declares in the class headers, and every file includes those.
 
-A lower C++ optimisation level does not pay here. At ``-O0`` a full TRX
-build at Z = 16 with two cores took 110 s of CPU instead of 158 s, but
-``rates``, ``regs`` and ``enc_rates`` ran in 18 s instead of 7 s.
+The suite makefiles compile Verilator's hot code (``OPT_FAST``) at ``-O1``
+instead of its default ``-Os``, and every row takes this from the makefile
+of its suite. The C++ of the core testbench at Z = 16 with four slots took
+118 s of CPU to compile at ``-Os`` and 82 s at ``-O1``, and its seven sets
+ran in 7.8 s and 5.9 s. ``-O0`` does not pay. The same compile took 85 s,
+and the sets ran in 38 s. Earlier, a full TRX build at Z = 16 with two cores
+took 110 s of CPU at ``-O0`` instead of 158 s at ``-Os``, but ``rates``,
+``regs`` and ``enc_rates`` ran in 18 s instead of 7 s.
+
+Rows 11, 13, 18, 22 and 36 with their five baselines, run at ``-O1`` with
+``MUTANTS_JOBS=2``, gave the same verdicts and the same failing tests as
+at ``-Os``. The baselines built in 24 s to 99 s and the rows in 11 s to 25 s.
 
 Survivors
 ---------
