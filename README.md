@@ -145,8 +145,14 @@ Targets missed or not measured:
   been synthesized.
 - CI takes longer than the ten minutes aimed at for lint, test and elab,
   mostly to build the Z = 64 simulators. The whole of `.ci/run`, coverage
-  included, took 27 min 32 s on a clean clone on this 8-core machine, within
-  the half hour aimed at, but with little margin.
+  included, took 27 min 32 s and about 215 CPU minutes on a clean clone on
+  this 8-core machine, within the half hour aimed at, but with little
+  margin. The simulators' hot code was then still compiled at Verilator's
+  `-Os`. At `-O1`, timed stage by stage with make and Verilator at `-j2` on
+  the same shared machine, the TRX top-level build at Z = 16 took 522 s of
+  CPU instead of 884 s and the four core unit builds 467 s instead of 743 s,
+  and every test and coverage figure came out the same. The whole of
+  `.ci/run` has not been timed again.
 - Coverage counts procedural blocks only, so logic in `assign` statements is
   outside the figure. Four functional branch points and one line point are
   never reached, listed in [doc/coverage.rst](doc/coverage.rst).
