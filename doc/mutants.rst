@@ -184,9 +184,11 @@ and the sets ran in 38 s. Earlier, a full TRX build at Z = 16 with two cores
 took 110 s of CPU at ``-O0`` instead of 158 s at ``-Os``, but ``rates``,
 ``regs`` and ``enc_rates`` ran in 18 s instead of 7 s.
 
-Rows 11, 13, 18, 22 and 36 with their five baselines, run at ``-O1`` with
-``MUTANTS_JOBS=2``, gave the same verdicts and the same failing tests as
-at ``-Os``. The baselines built in 24 s to 99 s and the rows in 11 s to 25 s.
+Rows 11, 13, 18, 22 and 36 with their five baselines, run with
+``MUTANTS_JOBS=2``, took 684 s of CPU at ``-O1`` and 702 s at ``-Os``, so
+the mutant builds gain little. Both runs gave the same verdicts and the same
+failing tests. The baselines built in 24 s to 99 s and the rows in 10 s to
+26 s.
 
 Survivors
 ---------
