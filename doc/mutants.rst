@@ -141,8 +141,9 @@ until the baseline of its configuration is built, and the baseline objects
 are deleted only after the last row.
 
 Every baseline is started before any row, the top-level ones first because
-they take longest, then the others by their number of rows. The rows queue
-in the opposite order, so the rows of the quick baselines run while the
+they take longest, then the others by their number of rows. The proof rows
+need no baseline and queue next. The other rows queue in the opposite
+order of their baselines, so the rows of the quick baselines run while the
 top-level baselines still build. A waiting row holds one of the
 ``MUTANTS_JOBS`` workers.
 
@@ -246,9 +247,6 @@ took 357 s over 317 partitions and the proof with black boxes 189 s over 105
 partitions. The flat proof ran past its 600 s limit on a slower CI machine.
 A copy of row 25 with the bound moved to ``MAG_MAX - 2``, which is not
 equivalent, fails the proof with black boxes at partition ``p1_mag``.
-Proof rows are started right after the baselines, ahead of the simulated
-rows, so that their time overlaps the row builds.
-
 A design that fails to flatten, holds a latch or a flop on another clock
 edge, or whose state does not pair up by name stops the proof with an
 error, which counts as unproved.
