@@ -523,6 +523,36 @@ module btn_top_tb;
   int skip_low [NUM_PORTS];
   int skip_high [NUM_PORTS];
 
+  // Gated beats, index NUM_PORTS for the encoder input. A gated beat waits with TVALID low
+  // until the negedge of cycle gate_go, so its handshake can fall in cycle gate_go + 1.
+  int     gate_index [NUM_PORTS+1];  // frame whose beat is gated, -1 for none
+  bit     gate_last [NUM_PORTS+1];  // its last beat, else its first
+  bit     gate_wait [NUM_PORTS+1];
+  longint gate_go [NUM_PORTS+1];
+  longint gate_accept [NUM_PORTS+1];
+
+  initial begin
+    for (int p = 0; p <= NUM_PORTS; p++) begin
+      gate_index[p] = -1;
+      gate_last[p] = 1'b0;
+      gate_wait[p] = 1'b0;
+      gate_go[p] = -1;
+      gate_accept[p] = -1;
+    end
+  end
+
+  function automatic bit gated(int p, tb_frame frame, int b);
+    return frame.index == gate_index[p] && (gate_last[p] ? b == frame.beats.size() - 1 : b == 0);
+  endfunction
+
+  task automatic gate_hold(int p);
+    gate_wait[p] = 1'b1;
+    while (gate_go[p] < 0 || cycle < gate_go[p]) @(negedge clk);
+    gate_wait[p]  = 1'b0;
+    gate_index[p] = -1;
+    gate_go[p]    = -1;
+  endtask
+
   function automatic bit skipped(int p, tb_frame frame);
     return frame.token >= skip_low[p] && frame.token <= skip_high[p];
   endfunction
@@ -535,6 +565,7 @@ module btn_top_tb;
 
   task automatic source_run(int p);
     tb_frame frame;
+    bit held;
     forever begin
       if (source_box[p].num() == 0) drive_idle(p);
       source_box[p].get(frame);
@@ -556,6 +587,11 @@ module btn_top_tb;
           @(negedge clk);
         end
         if (frame.phase != phase) break;
+        held = gated(p, frame, b);
+        if (held) begin
+          drive_idle(p);
+          gate_hold(p);
+        end
         in_valid[p] = 1'b1;
         in_data[p] = beat.data[IN_W-1:0];
         in_keep[p] = beat.keep[KEEP_W-1:0];
@@ -564,6 +600,7 @@ module btn_top_tb;
         src_first_beat[p] = (b == 0);
         do @(negedge clk); while (!in_fire_r[p] && frame.phase == phase);
         if (frame.phase != phase) break;
+        if (held) gate_accept[p] = cycle;
         if (b == frame.beats.size() - 1 && frame.expect_out)
           latency_queue[frame.stream].push_back(cycle);
       end
@@ -1254,6 +1291,7 @@ module btn_top_tb;
 
   task automatic enc_run();
     tb_frame frame;
+    bit held;
     forever begin
       if (enc_box.num() == 0) enc_idle();
       enc_box.get(frame);
@@ -1274,6 +1312,11 @@ module btn_top_tb;
           @(negedge clk);
         end
         if (frame.phase != phase) break;
+        held = gated(NUM_PORTS, frame, b);
+        if (held) begin
+          enc_idle();
+          gate_hold(NUM_PORTS);
+        end
         enc_valid = 1'b1;
         enc_data = beat.data[ENC_W-1:0];
         enc_keep = beat.keep[ENC_W/8-1:0];
@@ -1282,6 +1325,7 @@ module btn_top_tb;
         enc_first_beat = (b == 0);
         do @(negedge clk); while (!enc_fire_r && frame.phase == phase);
         if (frame.phase != phase) break;
+        if (held) gate_accept[NUM_PORTS] = cycle;
       end
       enc_done++;
     end
@@ -1485,6 +1529,12 @@ module btn_top_tb;
   bit snap_read = 1'b1;
   int win_reads = 0;
   int model_checks = 0;
+  // Ingress frame ends and first beats, index NUM_PORTS for the encoder input
+  longint end_at[NUM_PORTS+1];
+  longint end_bp[NUM_PORTS+1];  // backpressure added at that end
+  longint first_at[NUM_PORTS+1];
+  longint first_bp[NUM_PORTS+1];  // stall cycles before that first beat
+  longint unpark_delay[NUM_PORTS];  // CORE_PARK clear to the acceptance of a waiting first beat
 
   function automatic void stat_clear();
     for (int s = 0; s < 2; s++) begin
@@ -1512,6 +1562,12 @@ module btn_top_tb;
     enc_bp_entry = 0;
     enc_bp_in_frame = 1'b0;
     snap_read = 1'b1;
+    for (int p = 0; p <= NUM_PORTS; p++) begin
+      end_at[p] = -1;
+      end_bp[p] = 0;
+      first_at[p] = -1;
+      first_bp[p] = 0;
+    end
   endfunction
 
   initial stat_clear();
@@ -1591,15 +1647,23 @@ module btn_top_tb;
         s = port_stream(p);
         if (access && pwrite && paddr == REG_ING_ABORT && pwdata[s] && bp_in_frame[p]) begin
           stat_add(s, bp_entry[p], STAT_BACKPRESSURE, bp_pending[p]);
+          end_at[p] = stat_cycle;
+          end_bp[p] = bp_pending[p];
           bp_pending[p]  = 0;
           bp_in_frame[p] = 1'b0;
         end
         if (in_valid[p] && !in_ready[p]) bp_pending[p]++;
         if (in_valid[p] && in_ready[p]) begin
-          if (!bp_in_frame[p]) bp_entry[p] = int'(in_user[p][3:0]);
+          if (!bp_in_frame[p]) begin
+            bp_entry[p] = int'(in_user[p][3:0]);
+            first_at[p] = stat_cycle;
+            first_bp[p] = bp_pending[p];
+          end
           bp_in_frame[p] = 1'b1;
           if (in_last[p]) begin
             stat_add(s, bp_entry[p], STAT_BACKPRESSURE, bp_pending[p]);
+            end_at[p] = stat_cycle;
+            end_bp[p] = bp_pending[p];
             bp_pending[p]  = 0;
             bp_in_frame[p] = 1'b0;
           end
@@ -1610,15 +1674,23 @@ module btn_top_tb;
       if (NUM_PORTS == 1) begin
         if (access && pwrite && paddr == REG_ING_ABORT && pwdata[1] && enc_bp_in_frame) begin
           stat_add(1, enc_bp_entry, STAT_BACKPRESSURE, enc_bp_pending);
+          end_at[NUM_PORTS] = stat_cycle;
+          end_bp[NUM_PORTS] = enc_bp_pending;
           enc_bp_pending  = 0;
           enc_bp_in_frame = 1'b0;
         end
         if (enc_valid && !enc_ready) enc_bp_pending++;
         if (enc_valid && enc_ready) begin
-          if (!enc_bp_in_frame) enc_bp_entry = int'(enc_user[3:0]);
+          if (!enc_bp_in_frame) begin
+            enc_bp_entry = int'(enc_user[3:0]);
+            first_at[NUM_PORTS] = stat_cycle;
+            first_bp[NUM_PORTS] = enc_bp_pending;
+          end
           enc_bp_in_frame = 1'b1;
           if (enc_last) begin
             stat_add(1, enc_bp_entry, STAT_BACKPRESSURE, enc_bp_pending);
+            end_at[NUM_PORTS] = stat_cycle;
+            end_bp[NUM_PORTS] = enc_bp_pending;
             enc_bp_pending  = 0;
             enc_bp_in_frame = 1'b0;
           end
@@ -1686,6 +1758,27 @@ module btn_top_tb;
            bin_sum,
            stat_snap[s][e][STAT_FRAMES]
            ));
+  endtask
+
+  // Counter k of every set against the completed interval
+  task automatic stat_counter_check(int k);
+    logic [31:0] rdata;
+    logic        err;
+    for (int s = 0; s < 2; s++) begin
+      for (int e = 0; e < 16; e++) begin
+        apb_read(stat_addr(s, e, k), rdata, err);
+        if (err) fail($sformatf("STAT stream %0d entry %0d counter %0d: PSLVERR", s, e, k));
+        else if (rdata !== 32'(stat_snap[s][e][k]))
+          fail($sformatf(
+               "STAT stream %0d entry %0d counter %0d = %0d, testbench has %0d",
+               s,
+               e,
+               k,
+               rdata,
+               stat_snap[s][e][k]
+               ));
+      end
+    end
   endtask
 
   function automatic longint stat_total(int k);
@@ -1833,6 +1926,169 @@ module btn_top_tb;
     end
   endtask
 
+  // SNAPSHOTS AT INGRESS EVENTS
+  // Port p of NUM_PORTS is the encoder input
+  function automatic bit port_ready(int p);
+    return (p == NUM_PORTS) ? enc_ready : in_ready[p];
+  endfunction
+
+  function automatic string port_name(int p);
+    return (p == NUM_PORTS) ? "encoder" : $sformatf("port%0d", p);
+  endfunction
+
+  initial for (int p = 0; p < NUM_PORTS; p++) unpark_delay[p] = -1;
+
+  task automatic gate_reached(int p, longint limit, output bit ok);
+    longint start = cycle;
+    while (!gate_wait[p] && cycle - start < limit) @(negedge clk);
+    ok = gate_wait[p];
+    if (!ok) fail($sformatf("%s never reached its gated beat", port_name(p)));
+  endtask
+
+  task automatic gate_accepted(int p, longint target, output bit ok);
+    repeat (8) if (gate_accept[p] < target) @(negedge clk);
+    ok = (gate_accept[p] == target);
+  endtask
+
+  // STAT_SNAP offset cycles from the handshake of a gated beat. TREADY comes from a flop, so
+  // after the port has shown it high for a while with TVALID low, the beat offered for cycle
+  // target is taken in that cycle.
+  task automatic snap_gated(int p, int offset, int min_bp, longint limit);
+    logic   [31:0] rdata;
+    logic          err;
+    longint        start;
+    longint        target;
+    int            high = 0;
+    bit            ok;
+    bit            last = gate_last[p];
+    gate_reached(p, limit, ok);
+    if (!ok) return;
+    start = cycle;
+    while (high < 8 && cycle - start < limit) begin
+      high = port_ready(p) ? high + 1 : 0;
+      @(negedge clk);
+    end
+    if (high < 8) begin
+      fail($sformatf("%s TREADY never stayed high before its gated beat", port_name(p)));
+      return;
+    end
+    target = cycle + 3;
+    gate_accept[p] = -1;
+    gate_go[p] = target - 1;
+    apb_at(target + offset, 1'b1, REG_STAT_SNAP, 32'h1, rdata, err, ok);
+    gate_accepted(p, target, ok);
+    if (!ok) begin
+      fail($sformatf("%s gated beat taken in cycle %0d, offered for %0d", port_name(p),
+                     gate_accept[p], target));
+      return;
+    end
+    if (snap_cycle - target != longint'(offset))
+      fail($sformatf("STAT_SNAP placed %0d cycles from the gated beat, wanted %0d",
+                     snap_cycle - target, offset));
+    if (last) begin
+      $display("FIGURE snap_%s_last_offset_%0d backpressure %0d", port_name(p), offset,
+               end_at[p] == target ? end_bp[p] : -1);
+      if (end_at[p] != target) fail($sformatf("%s gated beat ended no frame", port_name(p)));
+      else if (end_bp[p] < longint'(min_bp))
+        fail($sformatf("%s frame ended with %0d stall cycles, wanted at least %0d", port_name(p),
+                       end_bp[p], min_bp));
+    end else
+      $display("FIGURE snap_%s_first_offset_%0d stalls_before %0d", port_name(p), offset,
+               first_at[p] == target ? first_bp[p] : -1);
+  endtask
+
+  // ING_ABORT of the frame in progress in cycle target and STAT_SNAP offset cycles away, at
+  // least two because one APB master has no closer access cycles. On an LLR port the next
+  // frame's first beat is gated into the abort cycle, where TREADY must be low. The encoder
+  // input gets it four cycles later, because its TREADY in the abort cycle is not specified.
+  task automatic snap_abort(int p, int offset, int min_bp, longint limit);
+    logic   [31:0] rdata;
+    logic          err;
+    longint        target;
+    longint        offer;
+    longint        closed_at;
+    longint        closed_bp;
+    logic   [31:0] mask = 32'(1) << ((p == NUM_PORTS) ? 1 : port_stream(p));
+    bit            ok;
+    gate_reached(p, limit, ok);
+    if (!ok) return;
+    if ((p == NUM_PORTS) ? !enc_bp_in_frame : !bp_in_frame[p]) begin
+      fail($sformatf("%s has no frame in progress to abort", port_name(p)));
+      return;
+    end
+    target = cycle + 4;
+    offer = (p == NUM_PORTS) ? target + 4 : target;
+    gate_accept[p] = -1;
+    gate_go[p] = offer - 1;
+    if (offset < 0) apb_at(target + offset, 1'b1, REG_STAT_SNAP, 32'h1, rdata, err, ok);
+    apb_at(target, 1'b1, REG_ING_ABORT, mask, rdata, err, ok);
+    if (!ok) fail("ING_ABORT write not placed");
+    closed_at = end_at[p];
+    closed_bp = end_bp[p];
+    if (offset > 0) apb_at(target + offset, 1'b1, REG_STAT_SNAP, 32'h1, rdata, err, ok);
+    gate_accepted(p, (p == NUM_PORTS) ? offer : offer + 1, ok);
+    $display("FIGURE snap_%s_abort_offset_%0d backpressure %0d next_first_beat_after_abort %0d",
+             port_name(p), offset, closed_at == target ? closed_bp : -1, gate_accept[p] - target);
+    if (closed_at != target) fail($sformatf("%s abort closed no frame", port_name(p)));
+    else if (closed_bp < longint'(min_bp))
+      fail($sformatf("%s aborted frame had %0d stall cycles, wanted at least %0d", port_name(p),
+                     closed_bp, min_bp));
+    if (gate_accept[p] == target)
+      fail($sformatf("%s took a beat in the cycle of the ING_ABORT write", port_name(p)));
+    else if (gate_accept[p] < 0) fail($sformatf("%s first beat after the abort not taken", port_name(p)));
+    if (snap_cycle - target != longint'(offset))
+      fail($sformatf("STAT_SNAP placed %0d cycles from the ING_ABORT write, wanted %0d",
+                     snap_cycle - target, offset));
+  endtask
+
+  // CORE_PARK cleared while port p's first beat waits for a buffer slot. With offset 99 the
+  // delay to its acceptance is measured, and otherwise STAT_SNAP is placed offset cycles from
+  // the acceptance that the last measured delay predicts.
+  task automatic snap_unpark(int p, int offset, int min_bp, longint limit);
+    logic   [31:0] rdata;
+    logic          err;
+    longint        target;
+    longint        previous = first_at[p];
+    longint        start;
+    bit            ok;
+    if (!first_wait_r[p]) begin
+      fail($sformatf("port %0d has no first beat waiting", p));
+      return;
+    end
+    target = cycle + 2;
+    apb_at(target, 1'b1, REG_CORE_PARK, 32'h0, rdata, err, ok);
+    if (!ok) fail("CORE_PARK write not placed");
+    if (offset != 99) begin
+      if (unpark_delay[p] < 0) begin
+        fail($sformatf("no measured delay for port %0d", p));
+        return;
+      end
+      apb_at(target + unpark_delay[p] + longint'(offset), 1'b1, REG_STAT_SNAP, 32'h1, rdata, err,
+             ok);
+    end
+    start = cycle;
+    while (first_at[p] == previous && cycle - start < limit) @(negedge clk);
+    if (first_at[p] == previous) begin
+      fail($sformatf("port %0d first beat never taken after CORE_PARK was cleared", p));
+      return;
+    end
+    $display("FIGURE unpark_port%0d_delay %0d stalls_before %0d", p, first_at[p] - target,
+             first_bp[p]);
+    if (first_bp[p] < longint'(min_bp))
+      fail($sformatf("port %0d first beat waited %0d cycles, wanted at least %0d", p, first_bp[p],
+                     min_bp));
+    if (offset == 99) unpark_delay[p] = first_at[p] - target;
+    else begin
+      $display("FIGURE snap_port%0d_first_offset_%0d stalls_before %0d", p, offset, first_bp[p]);
+      if (first_at[p] - target != unpark_delay[p])
+        fail($sformatf("port %0d first beat taken %0d cycles after CORE_PARK, measured %0d before",
+                       p, first_at[p] - target, unpark_delay[p]));
+      else if (snap_cycle - first_at[p] != longint'(offset))
+        fail($sformatf("STAT_SNAP placed %0d cycles from the first beat, wanted %0d",
+                       snap_cycle - first_at[p], offset));
+    end
+  endtask
+
   // CODEC COMMANDS
   function automatic longint coded_done_index();
     return (cw_expected.size() > 0) ? longint'(cw_expected[0].index) : longint'(1) << 40;
@@ -1971,6 +2227,15 @@ module btn_top_tb;
           fail($sformatf(
                "snapshot holds %0d frames, expected at least %0d", stat_total(STAT_FRAMES), a));
       end
+      "STATPART": begin
+        // Up to four counters of every set, which counts as reading the interval
+        int count = $sscanf(line, "STATPART %d %d %d %d", a, b, c, d);
+        int counters[4] = '{a, b, c, d};
+        for (int i = 0; i < count; i++) stat_counter_check(counters[i]);
+        snap_read = 1'b1;
+        $display("FIGURE stat_part_snapshot %0d backpressure %0d frames %0d", snapshots,
+                 stat_total(STAT_BACKPRESSURE), stat_total(STAT_FRAMES));
+      end
       "STATMIN": begin
         // The snapshot has at least a counts of counter b, so a test cannot pass on an idle run
         void'($sscanf(line, "STATMIN %d %d", a, b));
@@ -2032,6 +2297,24 @@ module btn_top_tb;
         irq_meet(a, longint'(b));
       end
       "WINSUM": $display("FIGURE win_reads_checked %0d", win_reads);
+      "GATE": begin
+        // Port a (NUM_PORTS for the encoder) holds beat c (1 last, 0 first) of its frame b
+        void'($sscanf(line, "GATE %d %d %d", a, b, c));
+        gate_index[a] = b;
+        gate_last[a]  = c[0];
+      end
+      "SNAPIN": begin
+        void'($sscanf(line, "SNAPIN %d %d %d %d", a, b, c, d));
+        snap_gated(a, b, c, longint'(d));
+      end
+      "SNAPABORT": begin
+        void'($sscanf(line, "SNAPABORT %d %d %d %d", a, b, c, d));
+        snap_abort(a, b, c, longint'(d));
+      end
+      "SNAPUNPARK": begin
+        void'($sscanf(line, "SNAPUNPARK %d %d %d %d", a, b, c, d));
+        snap_unpark(a, b, c, longint'(d));
+      end
       "STEPDROP": begin
         // STEP sees one frame finish per token, and the frames alternate bad and good, so the
         // held first beat is a bad header exactly when it follows an even number of frames
@@ -2056,7 +2339,7 @@ module btn_top_tb;
     case (cmd)
       "EGO", "EWAIT", "CWWAIT", "CWBP", "CWHOLD", "EEND", "EMARK", "ETPUT", "ESTEP", "EFIRST", "STATCHK",
           "STATALL", "STATMIN", "STATRUN", "STATMODEL", "STATDONE", "WINLAT", "SNAPEND", "WINREAD",
-          "IRQMEET", "WINSUM", "STEPDROP":
+          "IRQMEET", "WINSUM", "STEPDROP", "STATPART", "GATE", "SNAPIN", "SNAPABORT", "SNAPUNPARK":
       codec_command_run(cmd, line);
       default: known = 1'b0;
     endcase
