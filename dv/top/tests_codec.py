@@ -896,6 +896,142 @@ def t_stat_meet(tb):
     tb.cmd("WINSUM")
 
 
+# Cycles a first beat waits behind the parked cores before they are released
+SNAP_STALL = 40
+SNAP_OFFSETS = (-1, 0, 1)
+# One APB master places two access cycles at least two cycles apart
+ABORT_OFFSETS = (-2, 2)
+
+
+def parked_fill(tb, port):
+    """Every core parked and 16 frames in the buffer, so the next first beat on the port waits."""
+    tb.write(CORE_PARK, all_cores(tb))
+    tb.hold(port)
+    for _ in range(16):
+        tb.frame(port, 0, "awgn", 4.0)
+    return tb.frame_count[port]
+
+
+def release_stalled(tb, port, first, measure=True):
+    """Release the port and let frame first wait on its first beat behind the fill."""
+    tb.release(port)
+    tb.cmd(f"WAIT_SRC {port} {first} 20000")
+    tb.cmd(f"WAIT_STALL {port} 2000")
+    tb.idle(SNAP_STALL)
+    if measure:
+        tb.cmd(f"SNAPUNPARK {port} 99 {SNAP_STALL} 5000")
+
+
+def interval_check(tb, full):
+    """Every counter, or only BACKPRESSURE and FRAMES of every set to save read time."""
+    tb.cmd("STATALL" if full else f"STATPART {stats.BACKPRESSURE} {stats.FRAMES}")
+
+
+def snap_round_end(tb, port, full):
+    interval_check(tb, full)
+    tb.wait_sent(port)
+    tb.wait_out(tb.port_stream(port))
+
+
+def snap_at_last(tb, port, offset, error=None, full=False):
+    first = parked_fill(tb, port)
+    tb.cmd(f"GATE {port} {first} 1")
+    if error is None:
+        tb.frame(port, int(tb.rng.integers(0, 13)), "awgn", float(tb.rng.uniform(2.0, 5.0)))
+    else:
+        entry = int(tb.rng.integers(0, 4 if error == "early" else 13))
+        tb.frame(port, entry, "awgn", 3.0, error=error)
+    release_stalled(tb, port, first)
+    tb.cmd(f"SNAPIN {port} {offset} {SNAP_STALL} 5000")
+    snap_round_end(tb, port, full)
+
+
+def snap_at_abort(tb, port, offset):
+    first = parked_fill(tb, port)
+    tb.frame(port, int(tb.rng.integers(0, 4)), "awgn", 4.0, error="abort")
+    tb.cmd(f"GATE {port} {first + 1} 0")
+    tb.frame(port, int(tb.rng.integers(0, 13)), "awgn", 4.0)
+    release_stalled(tb, port, first)
+    tb.cmd(f"SNAPABORT {port} {offset} {SNAP_STALL} 5000")
+    snap_round_end(tb, port, False)
+
+
+def snap_at_bad_header(tb, port, offset, kind):
+    first = parked_fill(tb, port)
+    if kind == "stream":
+        tb.frame(port, int(tb.rng.integers(0, 13)), "random", stream=1 - tb.port_stream(port))
+    else:
+        tb.frame(port, kind, "random")
+    release_stalled(tb, port, first, measure=False)
+    tb.cmd(f"SNAPUNPARK {port} {offset} {SNAP_STALL} 5000")
+    snap_round_end(tb, port, False)
+
+
+def encoder_backlog(tb):
+    """Frames behind a held coded output, so the encoder input stalls."""
+    tb.cmd("CWHOLD 1")
+    tb.enc_hold()
+    for _ in range(6):
+        tb.enc_frame(int(tb.rng.integers(0, 13)))
+
+
+def encoder_backlog_end(tb):
+    tb.enc_release()
+    tb.idle(200)
+    tb.cmd("CWHOLD 0")
+
+
+def t_stat_snap_edge(tb):
+    """STAT_SNAP on, one cycle before and one cycle after ingress events that add backpressure."""
+    codec_setup(tb)
+    stat_invalidate(tb)
+    disable_governor(tb)
+    stat_begin(tb)
+    for port in range(tb.ports):
+        tb.note(f"TLAST of a good frame, port {port}")
+        for offset in SNAP_OFFSETS:
+            snap_at_last(tb, port, offset, full=offset == SNAP_OFFSETS[0])
+        tb.note(f"TLAST of a frame with a length error, port {port}")
+        for offset in SNAP_OFFSETS:
+            snap_at_last(tb, port, offset, str(tb.rng.choice(LENGTH_ERRORS)))
+        tb.note(f"ING_ABORT of a frame in progress, port {port}")
+        for offset in ABORT_OFFSETS:
+            snap_at_abort(tb, port, offset)
+        tb.note(f"first beat of a frame with a header error, port {port}")
+        for offset, kind in zip(SNAP_OFFSETS, (14, "stream", 15)):
+            snap_at_bad_header(tb, port, offset, kind)
+    if tb.build == "trx":
+        encoder = tb.ports
+        tb.note("TLAST on the encoder input")
+        for offset in SNAP_OFFSETS:
+            encoder_backlog(tb)
+            tb.cmd(f"GATE {encoder} {tb.enc_count} 1")
+            tb.enc_frame(0)
+            encoder_backlog_end(tb)
+            tb.cmd(f"SNAPIN {encoder} {offset} 1 5000")
+            interval_check(tb, offset == SNAP_OFFSETS[0])
+            tb.enc_wait_sent()
+            tb.cw_wait()
+        tb.note("ING_ABORT of an encoder frame in progress")
+        for offset in ABORT_OFFSETS:
+            encoder_backlog(tb)
+            tb.enc_frame(int(tb.rng.integers(0, 4)), error="abort")
+            tb.cmd(f"GATE {encoder} {tb.enc_count} 0")
+            tb.enc_frame(int(tb.rng.integers(0, 13)))
+            encoder_backlog_end(tb)
+            tb.cmd(f"SNAPABORT {encoder} {offset} 1 5000")
+            interval_check(tb, False)
+            tb.enc_wait_sent()
+            tb.cw_wait()
+        tb.enc_end()
+    tb.end()
+    snapshot(tb)
+    model_counts(tb, [k for k in range(stats.COUNTERS) if k != stats.BACKPRESSURE])
+    error_counters(tb)
+    tb.cmd(f"STATDONE {11 * tb.ports + 1}")
+    run_checks(tb, 16 * 11 * tb.ports)
+
+
 # REGISTER TESTS
 
 def rw_registers(tb):
@@ -1082,6 +1218,7 @@ TESTS = {
     "stat_reset": t_stat_reset,
     "stat_reset_traffic": t_stat_reset_traffic,
     "stat_meet": t_stat_meet,
+    "stat_snap_edge": t_stat_snap_edge,
     "regs_all": t_regs_all,
     "hdr_wait": t_hdr_wait,
 }

@@ -24,7 +24,7 @@ TOPTB_RX2_ONLY := egress_alt egress_alt_stagger
 TOPTB_Z64_TESTS := regs rates len_err commit_wait throughput reset_first init_states
 # Encoder, statistics and register tests, the encoder ones in TRX only
 TOPTB_CODEC_TESTS := regs_all stat_mixed stat_window stat_stall stat_reset stat_reset_traffic \
-  stat_meet hdr_wait
+  stat_meet stat_snap_edge hdr_wait
 TOPTB_TRX_ONLY := enc_rates enc_hdr enc_len enc_abort enc_bp enc_commit enc_wsel enc_reset \
   enc_tput codec_load
 TOPTB_CODEC64_TESTS := regs_all stat_window stat_meet
