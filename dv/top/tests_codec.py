@@ -466,6 +466,12 @@ def stat_begin(tb):
     tb.cmd(f"WINLAT {WIN_MEAN_LATENCY}")
 
 
+def keep_history(tb):
+    """Governor-cut frames are checked against the model's history, which the bench
+    otherwise writes only up to Z = 16."""
+    tb.history = True
+
+
 def snapshot_under_traffic(tb):
     tb.write(STAT_SNAP, 1)
     tb.cmd("STATALL 1")
@@ -604,6 +610,7 @@ def run_checks(tb, frames):
 
 def t_stat_mixed(tb):
     """Every counter of a mixed run against the testbench's counts, with snapshots under traffic."""
+    keep_history(tb)
     codec_setup(tb)
     stat_invalidate(tb)
     stat_begin(tb)
@@ -728,6 +735,7 @@ def t_stat_window(tb):
 
 def t_stat_stall(tb):
     """Egress stall with every port stalled, then one-beat frames back to back with errors."""
+    keep_history(tb)
     tb.open(0)
     load_rates(tb, 0, "a", ("45", "34", "910"))
     tb.close()
@@ -809,6 +817,7 @@ def t_stat_stall(tb):
 
 def t_stat_reset_traffic(tb):
     """Reset under traffic: counts read 0 until a snapshot, then count only later events."""
+    keep_history(tb)
     codec_setup(tb)
     stat_invalidate(tb)
     stat_begin(tb)
