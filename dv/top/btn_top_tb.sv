@@ -530,6 +530,14 @@ module btn_top_tb;
   bit     gate_wait [NUM_PORTS+1];
   longint gate_go [NUM_PORTS+1];
   longint gate_accept [NUM_PORTS+1];
+  longint gate_end_bp [NUM_PORTS+1];  // backpressure added at the gated beat, -1 for no frame end
+  bit     offered_last [NUM_PORTS+1];  // the beat on the port is its frame's last
+
+  // Ingress frame ends and first beats, kept by the statistics monitor
+  longint end_at[NUM_PORTS+1];
+  longint end_bp[NUM_PORTS+1];  // backpressure added at that end
+  longint first_at[NUM_PORTS+1];
+  longint first_bp[NUM_PORTS+1];  // stall cycles before that first beat
 
   initial begin
     for (int p = 0; p <= NUM_PORTS; p++) begin
@@ -538,6 +546,8 @@ module btn_top_tb;
       gate_wait[p] = 1'b0;
       gate_go[p] = -1;
       gate_accept[p] = -1;
+      gate_end_bp[p] = -1;
+      offered_last[p] = 1'b0;
     end
   end
 
@@ -592,6 +602,7 @@ module btn_top_tb;
           drive_idle(p);
           gate_hold(p);
         end
+        offered_last[p] = (b == frame.beats.size() - 1);
         in_valid[p] = 1'b1;
         in_data[p] = beat.data[IN_W-1:0];
         in_keep[p] = beat.keep[KEEP_W-1:0];
@@ -600,7 +611,10 @@ module btn_top_tb;
         src_first_beat[p] = (b == 0);
         do @(negedge clk); while (!in_fire_r[p] && frame.phase == phase);
         if (frame.phase != phase) break;
-        if (held) gate_accept[p] = cycle;
+        if (held) begin
+          gate_accept[p] = cycle;
+          gate_end_bp[p] = (end_at[p] == cycle) ? end_bp[p] : -1;
+        end
         if (b == frame.beats.size() - 1 && frame.expect_out)
           latency_queue[frame.stream].push_back(cycle);
       end
@@ -1317,6 +1331,7 @@ module btn_top_tb;
           enc_idle();
           gate_hold(NUM_PORTS);
         end
+        offered_last[NUM_PORTS] = (b == frame.beats.size() - 1);
         enc_valid = 1'b1;
         enc_data = beat.data[ENC_W-1:0];
         enc_keep = beat.keep[ENC_W/8-1:0];
@@ -1325,7 +1340,10 @@ module btn_top_tb;
         enc_first_beat = (b == 0);
         do @(negedge clk); while (!enc_fire_r && frame.phase == phase);
         if (frame.phase != phase) break;
-        if (held) gate_accept[NUM_PORTS] = cycle;
+        if (held) begin
+          gate_accept[NUM_PORTS] = cycle;
+          gate_end_bp[NUM_PORTS] = (end_at[NUM_PORTS] == cycle) ? end_bp[NUM_PORTS] : -1;
+        end
       end
       enc_done++;
     end
@@ -1377,6 +1395,7 @@ module btn_top_tb;
   bit          cw_unexpected = 1'b0;
   int          cw_prob = 100;
   bit          cw_hold = 1'b0;
+  longint      cw_release_cycle = -1;  // the hold ends at the negedge of this cycle
   tb_rng       cw_rng;
 
   task automatic load_coded();
@@ -1400,6 +1419,7 @@ module btn_top_tb;
   task automatic cw_sink_run();
     forever begin
       @(negedge clk);
+      if (cycle == cw_release_cycle) cw_hold = 1'b0;
       cw_ready = !cw_hold && (cw_rng.range(0, 99) < cw_prob);
     end
   endtask
@@ -1529,11 +1549,6 @@ module btn_top_tb;
   bit snap_read = 1'b1;
   int win_reads = 0;
   int model_checks = 0;
-  // Ingress frame ends and first beats, index NUM_PORTS for the encoder input
-  longint end_at[NUM_PORTS+1];
-  longint end_bp[NUM_PORTS+1];  // backpressure added at that end
-  longint first_at[NUM_PORTS+1];
-  longint first_bp[NUM_PORTS+1];  // stall cycles before that first beat
   longint unpark_delay[NUM_PORTS];  // CORE_PARK clear to the acceptance of a waiting first beat
 
   function automatic void stat_clear();
@@ -1950,51 +1965,126 @@ module btn_top_tb;
     ok = (gate_accept[p] == target);
   endtask
 
-  // STAT_SNAP offset cycles from the handshake of a gated beat. TREADY comes from a flop, so
-  // after the port has shown it high for a while with TVALID low, the beat offered for cycle
-  // target is taken in that cycle.
-  task automatic snap_gated(int p, int offset, int min_bp, longint limit);
+  function automatic bit port_stalled(int p);
+    return (p == NUM_PORTS) ? (enc_valid && !enc_ready) : (in_valid[p] && !in_ready[p]);
+  endfunction
+
+  // The encoder input stalls on a frame's last beat while the coded output is held, and takes
+  // it a fixed delay after the hold ends. The delay is measured here.
+  longint cw_delay = -1;
+
+  task automatic encoder_held(int cycles, longint limit, output bit ok);
+    longint start = cycle;
+    int     stalled = 0;
+    while (stalled < cycles && cycle - start < limit) begin
+      stalled = (port_stalled(NUM_PORTS) && offered_last[NUM_PORTS]) ? stalled + 1 : 0;
+      @(negedge clk);
+    end
+    ok = (stalled >= cycles);
+    if (!ok) fail("the encoder input never stalled on a last beat");
+  endtask
+
+  task automatic measure_cw_delay(int cycles, longint limit);
+    longint resume_at;
+    longint previous = end_at[NUM_PORTS];
+    longint start;
+    bit     ok;
+    if (NUM_PORTS != 1 || !cw_hold) begin
+      fail("no held coded output");
+      return;
+    end
+    encoder_held(cycles, limit, ok);
+    if (!ok) return;
+    resume_at = cycle + 1;
+    cw_release_cycle = resume_at;
+    start = cycle;
+    while (end_at[NUM_PORTS] == previous && cycle - start < limit) @(negedge clk);
+    cw_delay = end_at[NUM_PORTS] - resume_at;
+    $display("FIGURE encoder_last_beat_after_release %0d backpressure %0d", cw_delay,
+             end_bp[NUM_PORTS]);
+    if (end_at[NUM_PORTS] == previous) fail("the held encoder frame never ended");
+  endtask
+
+  // STAT_SNAP offset cycles from the handshake of the gated beats of the ports in mask, all
+  // in one cycle. TREADY comes from a flop, so after every port has shown it high for a while
+  // with TVALID low, a beat offered for cycle target is taken in that cycle.
+  task automatic snap_gated(int mask, int offset, int min_bp, longint limit);
     logic   [31:0] rdata;
     logic          err;
     longint        start;
     longint        target;
+    longint        encoder_end = -1;
     int            high = 0;
+    bit            ready;
     bit            ok;
-    bit            last = gate_last[p];
-    gate_reached(p, limit, ok);
-    if (!ok) return;
+    bit            by_output = (NUM_PORTS == 1) && mask[NUM_PORTS];
+    int            gates = by_output ? mask & ~(1 << NUM_PORTS) : mask;
+    if (by_output) begin
+      if (cw_delay < 0) begin
+        fail("no measured delay from the coded output release");
+        return;
+      end
+      encoder_held(8, limit, ok);
+      if (!ok) return;
+    end
+    for (int p = 0; p <= NUM_PORTS; p++) begin
+      if (!gates[p]) continue;
+      gate_reached(p, limit, ok);
+      if (!ok) return;
+    end
     start = cycle;
     while (high < 8 && cycle - start < limit) begin
-      high = port_ready(p) ? high + 1 : 0;
+      ready = 1'b1;
+      for (int p = 0; p <= NUM_PORTS; p++) if (gates[p] && !port_ready(p)) ready = 1'b0;
+      high = ready ? high + 1 : 0;
       @(negedge clk);
     end
     if (high < 8) begin
-      fail($sformatf("%s TREADY never stayed high before its gated beat", port_name(p)));
+      fail("TREADY never stayed high before the gated beats");
       return;
     end
-    target = cycle + 3;
-    gate_accept[p] = -1;
-    gate_go[p] = target - 1;
+    target = cycle + 3 + (by_output ? cw_delay : 0);
+    if (by_output) cw_release_cycle = target - cw_delay;
+    for (int p = 0; p <= NUM_PORTS; p++) begin
+      if (!gates[p]) continue;
+      gate_accept[p] = -1;
+      gate_go[p] = target - 1;
+    end
     apb_at(target + offset, 1'b1, REG_STAT_SNAP, 32'h1, rdata, err, ok);
-    gate_accepted(p, target, ok);
-    if (!ok) begin
-      fail($sformatf("%s gated beat taken in cycle %0d, offered for %0d", port_name(p),
-                     gate_accept[p], target));
-      return;
+    if (by_output) begin
+      while (cycle < target) @(negedge clk);
+      encoder_end = end_at[NUM_PORTS];
+      $display("FIGURE snap_encoder_last_offset_%0d backpressure %0d", offset,
+               encoder_end == target ? end_bp[NUM_PORTS] : -1);
+      if (encoder_end != target)
+        fail($sformatf("held encoder frame ended in cycle %0d, expected %0d", encoder_end,
+                       target));
+      else if (end_bp[NUM_PORTS] < longint'(min_bp))
+        fail($sformatf("encoder frame ended with %0d stall cycles, wanted at least %0d",
+                       end_bp[NUM_PORTS], min_bp));
+    end
+    for (int p = 0; p <= NUM_PORTS; p++) begin
+      if (!gates[p]) continue;
+      gate_accepted(p, target, ok);
+      if (!ok) begin
+        fail($sformatf("%s gated beat taken in cycle %0d, offered for %0d", port_name(p),
+                       gate_accept[p], target));
+        continue;
+      end
+      if (gate_last[p]) begin
+        $display("FIGURE snap_%s_last_offset_%0d backpressure %0d", port_name(p), offset,
+                 gate_end_bp[p]);
+        if (gate_end_bp[p] < 0) fail($sformatf("%s gated beat ended no frame", port_name(p)));
+        else if (gate_end_bp[p] < longint'(min_bp))
+          fail($sformatf("%s frame ended with %0d stall cycles, wanted at least %0d",
+                         port_name(p), gate_end_bp[p], min_bp));
+      end else
+        $display("FIGURE snap_%s_first_offset_%0d stalls_before %0d", port_name(p), offset,
+                 first_at[p] == target ? first_bp[p] : -1);
     end
     if (snap_cycle - target != longint'(offset))
-      fail($sformatf("STAT_SNAP placed %0d cycles from the gated beat, wanted %0d",
+      fail($sformatf("STAT_SNAP placed %0d cycles from the gated beats, wanted %0d",
                      snap_cycle - target, offset));
-    if (last) begin
-      $display("FIGURE snap_%s_last_offset_%0d backpressure %0d", port_name(p), offset,
-               end_at[p] == target ? end_bp[p] : -1);
-      if (end_at[p] != target) fail($sformatf("%s gated beat ended no frame", port_name(p)));
-      else if (end_bp[p] < longint'(min_bp))
-        fail($sformatf("%s frame ended with %0d stall cycles, wanted at least %0d", port_name(p),
-                       end_bp[p], min_bp));
-    end else
-      $display("FIGURE snap_%s_first_offset_%0d stalls_before %0d", port_name(p), offset,
-               first_at[p] == target ? first_bp[p] : -1);
   endtask
 
   // ING_ABORT of the frame in progress in cycle target and STAT_SNAP offset cycles away, at
@@ -2303,7 +2393,13 @@ module btn_top_tb;
         gate_index[a] = b;
         gate_last[a]  = c[0];
       end
+      "CWDELAY": begin
+        void'($sscanf(line, "CWDELAY %d %d", a, b));
+        measure_cw_delay(a, longint'(b));
+      end
       "SNAPIN": begin
+        // Ports in mask a, snapshot offset b. Bit NUM_PORTS is the encoder frame held on its
+        // last beat, which is released through the coded output.
         void'($sscanf(line, "SNAPIN %d %d %d %d", a, b, c, d));
         snap_gated(a, b, c, longint'(d));
       end
@@ -2339,7 +2435,7 @@ module btn_top_tb;
     case (cmd)
       "EGO", "EWAIT", "CWWAIT", "CWBP", "CWHOLD", "EEND", "EMARK", "ETPUT", "ESTEP", "EFIRST", "STATCHK",
           "STATALL", "STATMIN", "STATRUN", "STATMODEL", "STATDONE", "WINLAT", "SNAPEND", "WINREAD",
-          "IRQMEET", "WINSUM", "STEPDROP", "STATPART", "GATE", "SNAPIN", "SNAPABORT", "SNAPUNPARK":
+          "IRQMEET", "WINSUM", "STEPDROP", "STATPART", "GATE", "CWDELAY", "SNAPIN", "SNAPABORT", "SNAPUNPARK":
       codec_command_run(cmd, line);
       default: known = 1'b0;
     endcase
