@@ -942,16 +942,28 @@ def snap_round_end(tb, port, full):
     tb.wait_out(tb.port_stream(port))
 
 
+def beats_of_last_frame(tb, port):
+    lines = tb.src[port]
+    start = max(i for i, line in enumerate(lines) if line.startswith("F "))
+    return sum(line.startswith("B ") for line in lines[start:])
+
+
 def snap_at_last(tb, port, offset, error=None, full=False):
     first = parked_fill(tb, port)
-    tb.cmd(f"GATE {port} {first} 1")
     if error is None:
         tb.frame(port, int(tb.rng.integers(0, 13)), "awgn", float(tb.rng.uniform(2.0, 5.0)))
     else:
         entry = int(tb.rng.integers(0, 4 if error == "early" else 13))
         tb.frame(port, entry, "awgn", 3.0, error=error)
-    release_stalled(tb, port, first)
-    tb.cmd(f"SNAPIN {port} {offset} {SNAP_STALL} 5000")
+
+    # A frame cut to one beat has its TLAST on the waiting first beat
+    if beats_of_last_frame(tb, port) > 1:
+        tb.cmd(f"GATE {port} {first} 1")
+        release_stalled(tb, port, first)
+        tb.cmd(f"SNAPIN {1 << port} {offset} {SNAP_STALL} 5000")
+    else:
+        release_stalled(tb, port, first, measure=False)
+        tb.cmd(f"SNAPUNPARK {port} {offset} {SNAP_STALL} 5000")
     snap_round_end(tb, port, full)
 
 
@@ -976,18 +988,60 @@ def snap_at_bad_header(tb, port, offset, kind):
     snap_round_end(tb, port, False)
 
 
+# Rate 9/10 with no shortening, three input beats for five coded beats
+ENCODER_ENTRY = 3
+
+
 def encoder_backlog(tb):
-    """Frames behind a held coded output, so the encoder input stalls."""
+    """More frames than the encoder takes while its coded output is held, so its input stalls."""
     tb.cmd("CWHOLD 1")
     tb.enc_hold()
-    for _ in range(6):
-        tb.enc_frame(int(tb.rng.integers(0, 13)))
+    for _ in range(12):
+        tb.enc_frame(ENCODER_ENTRY)
 
 
 def encoder_backlog_end(tb):
     tb.enc_release()
-    tb.idle(200)
+    tb.idle(SNAP_STALL)
     tb.cmd("CWHOLD 0")
+
+
+def encoder_drain(tb):
+    tb.enc_wait_sent()
+    tb.cw_wait()
+
+
+def snap_at_every_last(tb, offset):
+    """The TLASTs of every port, and of the encoder input in TRX, in one cycle."""
+    tb.write(CORE_PARK, all_cores(tb))
+    first = []
+    for port in range(tb.ports):
+        tb.hold(port)
+        for _ in range(16 // tb.ports):
+            tb.frame(port, 0, "awgn", 4.0)
+        first.append(tb.frame_count[port])
+        tb.cmd(f"GATE {port} {first[port]} 1")
+        tb.frame(port, int(tb.rng.integers(0, 13)), "awgn", 4.0)
+    mask = (1 << tb.ports) - 1
+    if tb.build == "trx":
+        encoder_backlog(tb)
+        mask |= 1 << tb.ports
+    for port in range(tb.ports):
+        tb.release(port)
+    for port in range(tb.ports):
+        tb.cmd(f"WAIT_SRC {port} {first[port]} 20000")
+        tb.cmd(f"WAIT_STALL {port} 2000")
+    if tb.build == "trx":
+        tb.enc_release()
+    tb.idle(SNAP_STALL)
+    tb.write(CORE_PARK, 0)
+    tb.cmd(f"SNAPIN {mask} {offset} 8 5000")
+    interval_check(tb, False)
+    for port in range(tb.ports):
+        tb.wait_sent(port)
+        tb.wait_out(tb.port_stream(port))
+    if tb.build == "trx":
+        encoder_drain(tb)
 
 
 def t_stat_snap_edge(tb):
@@ -1000,9 +1054,10 @@ def t_stat_snap_edge(tb):
         tb.note(f"TLAST of a good frame, port {port}")
         for offset in SNAP_OFFSETS:
             snap_at_last(tb, port, offset, full=offset == SNAP_OFFSETS[0])
+        # A late TLAST comes beats after the last LLR, the case most open to an early count
         tb.note(f"TLAST of a frame with a length error, port {port}")
-        for offset in SNAP_OFFSETS:
-            snap_at_last(tb, port, offset, str(tb.rng.choice(LENGTH_ERRORS)))
+        for offset, error in zip(SNAP_OFFSETS, ("late", "late", "early")):
+            snap_at_last(tb, port, offset, error)
         tb.note(f"ING_ABORT of a frame in progress, port {port}")
         for offset in ABORT_OFFSETS:
             snap_at_abort(tb, port, offset)
@@ -1011,16 +1066,20 @@ def t_stat_snap_edge(tb):
             snap_at_bad_header(tb, port, offset, kind)
     if tb.build == "trx":
         encoder = tb.ports
+        # The encoder input stalls on a last beat, which is taken a fixed delay after the
+        # coded output runs again. That delay places the TLAST.
         tb.note("TLAST on the encoder input")
+        encoder_backlog(tb)
+        tb.enc_release()
+        tb.cmd(f"CWDELAY {SNAP_STALL} 5000")
+        encoder_drain(tb)
         for offset in SNAP_OFFSETS:
             encoder_backlog(tb)
-            tb.cmd(f"GATE {encoder} {tb.enc_count} 1")
-            tb.enc_frame(0)
-            encoder_backlog_end(tb)
-            tb.cmd(f"SNAPIN {encoder} {offset} 1 5000")
+            tb.enc_release()
+            tb.idle(SNAP_STALL)
+            tb.cmd(f"SNAPIN {1 << encoder} {offset} 8 5000")
             interval_check(tb, offset == SNAP_OFFSETS[0])
-            tb.enc_wait_sent()
-            tb.cw_wait()
+            encoder_drain(tb)
         tb.note("ING_ABORT of an encoder frame in progress")
         for offset in ABORT_OFFSETS:
             encoder_backlog(tb)
@@ -1028,16 +1087,19 @@ def t_stat_snap_edge(tb):
             tb.cmd(f"GATE {encoder} {tb.enc_count} 0")
             tb.enc_frame(int(tb.rng.integers(0, 13)))
             encoder_backlog_end(tb)
-            tb.cmd(f"SNAPABORT {encoder} {offset} 1 5000")
+            tb.cmd(f"SNAPABORT {encoder} {offset} 0 5000")
             interval_check(tb, False)
-            tb.enc_wait_sent()
-            tb.cw_wait()
+            encoder_drain(tb)
+    tb.note("TLASTs of every input in one cycle")
+    for offset in SNAP_OFFSETS:
+        snap_at_every_last(tb, offset)
+    if tb.build == "trx":
         tb.enc_end()
     tb.end()
     snapshot(tb)
     model_counts(tb, [k for k in range(stats.COUNTERS) if k != stats.BACKPRESSURE])
     error_counters(tb)
-    tb.cmd(f"STATDONE {11 * tb.ports + 1}")
+    tb.cmd(f"STATDONE {11 * tb.ports + 4}")
     run_checks(tb, 16 * 11 * tb.ports)
 
 
