@@ -64,6 +64,16 @@ folder, and the bench reads them at time 0.
   one chosen cycle, and an APB access with no wait state is started so that
   its access cycle falls a chosen number of cycles from that delivery. The
   bench fails when the access lands elsewhere.
+- At the ingress the bench can gate the first or last beat of a chosen frame
+  on a port or the encoder input. The source holds TVALID low before that
+  beat, and once TREADY has been high for eight cycles it offers the beat for
+  a chosen cycle, around which an APB access is placed. A first beat that
+  waits for a buffer slot cannot be gated, so it is placed through the delay
+  from a CORE_PARK clear to its acceptance, measured on the same fill in an
+  earlier round. The encoder input stalls on a frame's last beat while the
+  coded output is held, so that beat is placed in the same way through the
+  delay from the end of the hold. The bench fails when the beat or the access
+  lands elsewhere.
 - Latency is taken per frame from the cycle the last LLR is accepted to the
   cycle the last egress beat is accepted. Throughput is the number of cycles
   TREADY is low between the first and the last TLAST on a port.
@@ -235,6 +245,25 @@ stat_meet           One-beat frames held at the egress and taken one at a
                     IRQ_STATUS.WIN one cycle before, in and one cycle after
                     the cycle the cause arrives. That cycle is found from
                     o_irq and the delay from a W1C write to o_irq. Every
+                    counter but BACKPRESSURE must match the model.
+stat_snap_edge      Every core is parked, 16 frames fill the buffer and the
+                    first beat of the next frame waits for 40 cycles before
+                    the cores are released. A STAT_SNAP write is placed one
+                    cycle before, in and one cycle after the TLAST of a good
+                    frame, the TLAST of a frame with a length error (late
+                    TLAST twice, early once) and the first beat of a frame
+                    with a bad header (invalid entry or wrong stream bit). An
+                    ING_ABORT write closes a frame in progress with the
+                    snapshot two cycles before or after it, and the next
+                    first beat, offered in the abort cycle, must wait. In
+                    TRX the encoder input gets the TLAST case on the frame
+                    that stalls behind a held coded output, and the abort
+                    case on a frame without stall cycles. RX2 runs every
+                    case on both ports. Last, the
+                    TLASTs of every input meet in one cycle. After each
+                    snapshot BACKPRESSURE and FRAMES of every set are read
+                    (every counter in the first round of each input), so the
+                    ending and the next interval are both checked. Every
                     counter but BACKPRESSURE must match the model.
 init_states         Power-on reset from 200 random initial states (Verilator
                     seeds 1 to 200) in turn, each followed by reads of the
