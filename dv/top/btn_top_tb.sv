@@ -1986,7 +1986,7 @@ module btn_top_tb;
 
   task automatic measure_cw_delay(int cycles, longint limit);
     longint resume_at;
-    longint previous = end_at[NUM_PORTS];
+    longint previous;
     longint start;
     bit     ok;
     if (NUM_PORTS != 1 || !cw_hold) begin
@@ -1995,6 +1995,7 @@ module btn_top_tb;
     end
     encoder_held(cycles, limit, ok);
     if (!ok) return;
+    previous = end_at[NUM_PORTS];
     resume_at = cycle + 1;
     cw_release_cycle = resume_at;
     start = cycle;
