@@ -442,6 +442,29 @@ stat_window            RX2 Z64   Passes with the 8-cycle wait, and also with
                                  0x00100800.
 =====================  ========  ==============================================
 
+We also ran ``stat_mixed``, ``stat_stall`` and ``stat_reset_traffic`` once
+on TRX at Z = 64, outside CI, and all three passed. The simulator was the
+``trx_z64`` build of ``dv/top/top.mk`` and the run was::
+
+    cd dv/top && python top_tests.py --build-dir ../../build/toptb --init 2 --jobs 2 \
+      --run trx_z64 stat_mixed stat_stall stat_reset_traffic
+
+which is the run of ``make -f dv/top/top.mk toptb-run TOPTB_CONFIG=trx_z64
+TOPTB_TESTS="stat_mixed stat_stall stat_reset_traffic"`` without its build
+step. These tests write the model's per-iteration history at every Z, so
+governor-cut frames are checked at Z = 64 as well. The RX2 build at Z = 64
+has not been run with them.
+
+==================  ========  =================================================
+Test                Build     Figures
+==================  ========  =================================================
+stat_mixed          TRX Z64   264 frames and 50 governor cuts in 10
+                              snapshots, every interval read, 103 s
+stat_stall          TRX Z64   4,486 and 4,725 backpressure cycles on streams 0
+                              and 1, 85 s
+stat_reset_traffic  TRX Z64   53 frames after the reset over 4 intervals, 58 s
+==================  ========  =================================================
+
 Governor, dispatch policy and parking
 -------------------------------------
 
