@@ -124,11 +124,13 @@ Features not built yet:
 - The formal proofs cover the ROB, dispatcher, code table, core, LLR buffer
   and statistics counter update unit on their own, not the ingress, the
   governor, the encoder or the event capture of the statistics.
-- The top-level statistics tests place a STAT_SNAP write exactly on an
-  egress delivery cycle, but not on an ingress TLAST or an abort.
-- `stat_mixed` runs at Z = 16 only, because the model keeps the
-  per-iteration history that governor-cut frames are checked against only up
-  to Z = 16.
+- A STAT_SNAP write and an ING_ABORT write cannot share an APB access cycle
+  or follow one cycle apart, so `stat_snap_edge` places the snapshot two
+  cycles before and after an abort. Its aborted encoder frames carry no stall
+  cycles, because in our runs the encoder input stalled only on a last beat.
+- `stat_mixed`, `stat_stall` and `stat_reset_traffic` run in CI at Z = 16
+  only. They passed once on TRX at Z = 64 outside CI (see
+  [doc/testplan.rst](doc/testplan.rst)), and RX2 at Z = 64 has not been run.
 
 Targets missed or not measured:
 
