@@ -64,6 +64,16 @@ folder, and the bench reads them at time 0.
   one chosen cycle, and an APB access with no wait state is started so that
   its access cycle falls a chosen number of cycles from that delivery. The
   bench fails when the access lands elsewhere.
+- At the ingress the bench can gate the first or last beat of a chosen frame
+  on a port or the encoder input. The source holds TVALID low before that
+  beat, and once TREADY has been high for eight cycles it offers the beat for
+  a chosen cycle, around which an APB access is placed. A first beat that
+  waits for a buffer slot cannot be gated, so it is placed through the delay
+  from a CORE_PARK clear to its acceptance, measured on the same fill in an
+  earlier round. The encoder input stalls on a frame's last beat while the
+  coded output is held, so that beat is placed in the same way through the
+  delay from the end of the hold. The bench fails when the beat or the access
+  lands elsewhere.
 - Latency is taken per frame from the cycle the last LLR is accepted to the
   cycle the last egress beat is accepted. Throughput is the number of cycles
   TREADY is low between the first and the last TLAST on a port.
@@ -247,6 +257,25 @@ stat_meet           One-beat frames held at the egress and taken one at a
                     the cycle the cause arrives. That cycle is found from
                     o_irq and the delay from a W1C write to o_irq. Every
                     counter but BACKPRESSURE must match the model.
+stat_snap_edge      Every core is parked, 16 frames fill the buffer and the
+                    first beat of the next frame waits for 40 cycles before
+                    the cores are released. A STAT_SNAP write is placed one
+                    cycle before, in and one cycle after the TLAST of a good
+                    frame, the TLAST of a frame with a length error (late
+                    TLAST twice, early once) and the first beat of a frame
+                    with a bad header (invalid entry or wrong stream bit). An
+                    ING_ABORT write closes a frame in progress with the
+                    snapshot two cycles before or after it, and the next
+                    first beat, offered in the abort cycle, must wait. In
+                    TRX the encoder input gets the TLAST case on the frame
+                    that stalls behind a held coded output, and the abort
+                    case on a frame without stall cycles. RX2 runs every
+                    case on both ports. Last, the
+                    TLASTs of every input meet in one cycle. After each
+                    snapshot BACKPRESSURE and FRAMES of every set are read
+                    (every counter in the first round of each input), so the
+                    ending and the next interval are both checked. Every
+                    counter but BACKPRESSURE must match the model.
 init_states         Power-on reset from 200 random initial states (Verilator
                     seeds 1 to 200) in turn, each followed by reads of the
                     reset values. The test stops at the first failing state.
@@ -424,6 +453,29 @@ stat_window            RX2 Z64   Passes with the 8-cycle wait, and also with
                                  reads 0x000F0500 where the model has
                                  0x00100800.
 =====================  ========  ==============================================
+
+We also ran ``stat_mixed``, ``stat_stall`` and ``stat_reset_traffic`` once
+on TRX at Z = 64, outside CI, and all three passed. The simulator was the
+``trx_z64`` build of ``dv/top/top.mk`` and the run was::
+
+    cd dv/top && python top_tests.py --build-dir ../../build/toptb --init 2 --jobs 2 \
+      --run trx_z64 stat_mixed stat_stall stat_reset_traffic
+
+which is the run of ``make -f dv/top/top.mk toptb-run TOPTB_CONFIG=trx_z64
+TOPTB_TESTS="stat_mixed stat_stall stat_reset_traffic"`` without its build
+step. These tests write the model's per-iteration history at every Z, so
+governor-cut frames are checked at Z = 64 as well. The RX2 build at Z = 64
+has not been run with them.
+
+==================  ========  =================================================
+Test                Build     Figures
+==================  ========  =================================================
+stat_mixed          TRX Z64   264 frames and 50 governor cuts in 10
+                              snapshots, every interval read, 103 s
+stat_stall          TRX Z64   4,486 and 4,725 backpressure cycles on streams 0
+                              and 1, 85 s
+stat_reset_traffic  TRX Z64   53 frames after the reset over 4 intervals, 58 s
+==================  ========  =================================================
 
 Governor, dispatch policy and parking
 -------------------------------------

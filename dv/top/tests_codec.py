@@ -466,6 +466,12 @@ def stat_begin(tb):
     tb.cmd(f"WINLAT {WIN_MEAN_LATENCY}")
 
 
+def keep_history(tb):
+    """Governor-cut frames are checked against the model's history, which the bench
+    otherwise writes only up to Z = 16."""
+    tb.history = True
+
+
 def snapshot_under_traffic(tb):
     tb.write(STAT_SNAP, 1)
     tb.cmd("STATALL 1")
@@ -604,6 +610,7 @@ def run_checks(tb, frames):
 
 def t_stat_mixed(tb):
     """Every counter of a mixed run against the testbench's counts, with snapshots under traffic."""
+    keep_history(tb)
     codec_setup(tb)
     stat_invalidate(tb)
     stat_begin(tb)
@@ -728,6 +735,7 @@ def t_stat_window(tb):
 
 def t_stat_stall(tb):
     """Egress stall with every port stalled, then one-beat frames back to back with errors."""
+    keep_history(tb)
     tb.open(0)
     load_rates(tb, 0, "a", ("45", "34", "910"))
     tb.close()
@@ -809,6 +817,7 @@ def t_stat_stall(tb):
 
 def t_stat_reset_traffic(tb):
     """Reset under traffic: counts read 0 until a snapshot, then count only later events."""
+    keep_history(tb)
     codec_setup(tb)
     stat_invalidate(tb)
     stat_begin(tb)
@@ -894,6 +903,204 @@ def t_stat_meet(tb):
     model_counts(tb, [k for k in range(stats.COUNTERS) if k != stats.BACKPRESSURE])
     tb.cmd("STATDONE 3")
     tb.cmd("WINSUM")
+
+
+# Cycles a first beat waits behind the parked cores before they are released
+SNAP_STALL = 40
+SNAP_OFFSETS = (-1, 0, 1)
+# One APB master places two access cycles at least two cycles apart
+ABORT_OFFSETS = (-2, 2)
+
+
+def parked_fill(tb, port):
+    """Every core parked and 16 frames in the buffer, so the next first beat on the port waits."""
+    tb.write(CORE_PARK, all_cores(tb))
+    tb.hold(port)
+    for _ in range(16):
+        tb.frame(port, 0, "awgn", 4.0)
+    return tb.frame_count[port]
+
+
+def release_stalled(tb, port, first, measure=True):
+    """Release the port and let frame first wait on its first beat behind the fill."""
+    tb.release(port)
+    tb.cmd(f"WAIT_SRC {port} {first} 20000")
+    tb.cmd(f"WAIT_STALL {port} 2000")
+    tb.idle(SNAP_STALL)
+    if measure:
+        tb.cmd(f"SNAPUNPARK {port} 99 {SNAP_STALL} 5000")
+
+
+def interval_check(tb, full):
+    """Every counter, or only BACKPRESSURE and FRAMES of every set to save read time."""
+    tb.cmd("STATALL" if full else f"STATPART {stats.BACKPRESSURE} {stats.FRAMES}")
+
+
+def snap_round_end(tb, port, full):
+    interval_check(tb, full)
+    tb.wait_sent(port)
+    tb.wait_out(tb.port_stream(port))
+
+
+def beats_of_last_frame(tb, port):
+    lines = tb.src[port]
+    start = max(i for i, line in enumerate(lines) if line.startswith("F "))
+    return sum(line.startswith("B ") for line in lines[start:])
+
+
+def snap_at_last(tb, port, offset, error=None, full=False):
+    first = parked_fill(tb, port)
+    if error is None:
+        tb.frame(port, int(tb.rng.integers(0, 13)), "awgn", float(tb.rng.uniform(2.0, 5.0)))
+    else:
+        entry = int(tb.rng.integers(0, 4 if error == "early" else 13))
+        tb.frame(port, entry, "awgn", 3.0, error=error)
+
+    # A frame cut to one beat has its TLAST on the waiting first beat
+    if beats_of_last_frame(tb, port) > 1:
+        tb.cmd(f"GATE {port} {first} 1")
+        release_stalled(tb, port, first)
+        tb.cmd(f"SNAPIN {1 << port} {offset} {SNAP_STALL} 5000")
+    else:
+        release_stalled(tb, port, first, measure=False)
+        tb.cmd(f"SNAPUNPARK {port} {offset} {SNAP_STALL} 5000")
+    snap_round_end(tb, port, full)
+
+
+def snap_at_abort(tb, port, offset):
+    first = parked_fill(tb, port)
+    tb.frame(port, int(tb.rng.integers(0, 4)), "awgn", 4.0, error="abort")
+    tb.cmd(f"GATE {port} {first + 1} 0")
+    tb.frame(port, int(tb.rng.integers(0, 13)), "awgn", 4.0)
+    release_stalled(tb, port, first)
+    tb.cmd(f"SNAPABORT {port} {offset} {SNAP_STALL} 5000")
+    snap_round_end(tb, port, False)
+
+
+def snap_at_bad_header(tb, port, offset, kind):
+    first = parked_fill(tb, port)
+    if kind == "stream":
+        tb.frame(port, int(tb.rng.integers(0, 13)), "random", stream=1 - tb.port_stream(port))
+    else:
+        tb.frame(port, kind, "random")
+    release_stalled(tb, port, first, measure=False)
+    tb.cmd(f"SNAPUNPARK {port} {offset} {SNAP_STALL} 5000")
+    snap_round_end(tb, port, False)
+
+
+# Rate 9/10 with no shortening, three input beats for five coded beats
+ENCODER_ENTRY = 3
+
+
+def encoder_backlog(tb):
+    """More frames than the encoder takes while its coded output is held, so its input stalls."""
+    tb.cmd("CWHOLD 1")
+    tb.enc_hold()
+    for _ in range(12):
+        tb.enc_frame(ENCODER_ENTRY)
+
+
+def encoder_backlog_end(tb):
+    tb.enc_release()
+    tb.idle(SNAP_STALL)
+    tb.cmd("CWHOLD 0")
+
+
+def encoder_drain(tb):
+    tb.enc_wait_sent()
+    tb.cw_wait()
+
+
+def snap_at_every_last(tb, offset):
+    """The TLASTs of every port, and of the encoder input in TRX, in one cycle."""
+    tb.write(CORE_PARK, all_cores(tb))
+    first = []
+    for port in range(tb.ports):
+        tb.hold(port)
+        for _ in range(16 // tb.ports):
+            tb.frame(port, 0, "awgn", 4.0)
+        first.append(tb.frame_count[port])
+        tb.cmd(f"GATE {port} {first[port]} 1")
+        tb.frame(port, int(tb.rng.integers(0, 13)), "awgn", 4.0)
+    mask = (1 << tb.ports) - 1
+    if tb.build == "trx":
+        encoder_backlog(tb)
+        mask |= 1 << tb.ports
+    for port in range(tb.ports):
+        tb.release(port)
+    for port in range(tb.ports):
+        tb.cmd(f"WAIT_SRC {port} {first[port]} 20000")
+        tb.cmd(f"WAIT_STALL {port} 2000")
+    if tb.build == "trx":
+        tb.enc_release()
+    tb.idle(SNAP_STALL)
+    tb.write(CORE_PARK, 0)
+    tb.cmd(f"SNAPIN {mask} {offset} 8 5000")
+    interval_check(tb, False)
+    for port in range(tb.ports):
+        tb.wait_sent(port)
+        tb.wait_out(tb.port_stream(port))
+    if tb.build == "trx":
+        encoder_drain(tb)
+
+
+def t_stat_snap_edge(tb):
+    """STAT_SNAP on, one cycle before and one cycle after ingress events that add backpressure."""
+    codec_setup(tb)
+    stat_invalidate(tb)
+    disable_governor(tb)
+    stat_begin(tb)
+    for port in range(tb.ports):
+        tb.note(f"TLAST of a good frame, port {port}")
+        for offset in SNAP_OFFSETS:
+            snap_at_last(tb, port, offset, full=offset == SNAP_OFFSETS[0])
+        # A late TLAST comes beats after the last LLR, the case most open to an early count
+        tb.note(f"TLAST of a frame with a length error, port {port}")
+        for offset, error in zip(SNAP_OFFSETS, ("late", "late", "early")):
+            snap_at_last(tb, port, offset, error)
+        tb.note(f"ING_ABORT of a frame in progress, port {port}")
+        for offset in ABORT_OFFSETS:
+            snap_at_abort(tb, port, offset)
+        tb.note(f"first beat of a frame with a header error, port {port}")
+        for offset, kind in zip(SNAP_OFFSETS, (14, "stream", 15)):
+            snap_at_bad_header(tb, port, offset, kind)
+    if tb.build == "trx":
+        encoder = tb.ports
+        # The encoder input stalls on a last beat, which is taken a fixed delay after the
+        # coded output runs again. That delay places the TLAST.
+        tb.note("TLAST on the encoder input")
+        encoder_backlog(tb)
+        tb.enc_release()
+        tb.cmd(f"CWDELAY {SNAP_STALL} 5000")
+        encoder_drain(tb)
+        for offset in SNAP_OFFSETS:
+            encoder_backlog(tb)
+            tb.enc_release()
+            tb.idle(SNAP_STALL)
+            tb.cmd(f"SNAPIN {1 << encoder} {offset} 8 5000")
+            interval_check(tb, offset == SNAP_OFFSETS[0])
+            encoder_drain(tb)
+        tb.note("ING_ABORT of an encoder frame in progress")
+        for offset in ABORT_OFFSETS:
+            encoder_backlog(tb)
+            tb.enc_frame(int(tb.rng.integers(0, 4)), error="abort")
+            tb.cmd(f"GATE {encoder} {tb.enc_count} 0")
+            tb.enc_frame(int(tb.rng.integers(0, 13)))
+            encoder_backlog_end(tb)
+            tb.cmd(f"SNAPABORT {encoder} {offset} 0 5000")
+            interval_check(tb, False)
+            encoder_drain(tb)
+    tb.note("TLASTs of every input in one cycle")
+    for offset in SNAP_OFFSETS:
+        snap_at_every_last(tb, offset)
+    if tb.build == "trx":
+        tb.enc_end()
+    tb.end()
+    snapshot(tb)
+    model_counts(tb, [k for k in range(stats.COUNTERS) if k != stats.BACKPRESSURE])
+    error_counters(tb)
+    tb.cmd(f"STATDONE {11 * tb.ports + 4}")
+    run_checks(tb, 16 * 11 * tb.ports)
 
 
 # REGISTER TESTS
@@ -1082,6 +1289,7 @@ TESTS = {
     "stat_reset": t_stat_reset,
     "stat_reset_traffic": t_stat_reset_traffic,
     "stat_meet": t_stat_meet,
+    "stat_snap_edge": t_stat_snap_edge,
     "regs_all": t_regs_all,
     "hdr_wait": t_hdr_wait,
 }
