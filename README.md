@@ -122,8 +122,9 @@ Features not built yet:
 
 - Layout (`make pnr`).
 - The formal proofs cover the ROB, dispatcher, code table, core, LLR buffer
-  and statistics counter update unit on their own, not the ingress, the
-  governor, the encoder or the event capture of the statistics.
+  and statistics unit on their own, not the ingress, the governor or the
+  encoder. The statistics proof leaves out HDR_DROP and LEN_ERR, which the
+  register block counts, and the wait states of a STAT read.
 - A STAT_SNAP write and an ING_ABORT write cannot share an APB access cycle
   or follow one cycle apart, so `stat_snap_edge` places the snapshot two
   cycles before and after an abort. Its aborted encoder frames carry no stall
