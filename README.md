@@ -149,9 +149,10 @@ Targets missed or not measured:
   this 8-core machine, within the half hour aimed at, but with little
   margin. The simulators' hot code was then still compiled at Verilator's
   `-Os`. At `-O1`, timed stage by stage with make and Verilator at `-j2` on
-  the same shared machine, the TRX top-level build at Z = 16 took 522 s of
-  CPU instead of 884 s and the four core unit builds 467 s instead of 743 s,
-  and every test and coverage figure came out the same. The whole of
+  the same shared machine, the TRX top-level builds took 860 s of CPU
+  instead of 2,435 s at Z = 64 and 522 s instead of 884 s at Z = 16, and the
+  four core unit builds 467 s instead of 743 s. Every test and coverage
+  figure came out the same. The whole of
   `.ci/run` has not been timed again.
 - Coverage counts procedural blocks only, so logic in `assign` statements is
   outside the figure. Four functional branch points and one line point are
