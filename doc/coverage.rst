@@ -209,8 +209,8 @@ coverage build took 676 s of CPU time. The report itself takes about 3 s.
 Lower C++ optimisation does not pay for the unit builds. On the coverage
 build of the core testbench at Z = 16 with four slots, ``OPT_FAST=-O0`` cut
 the compile from 82 s to 44 s of CPU time but raised the seven sets from 5.5 s
-to 36 s, and ``-O1`` compiled in 80 s. The builds keep Verilator's default
-(``-Os``).
+to 36 s, and ``-O1`` compiled in 80 s. The simulators are now built at
+``-O1``, which pays most in the top-level builds (see ``doc/mutants.rst``).
 
 Added to CI, coverage costs about 300 s of CPU time for each of the two Z = 16
 top-level builds, about 270 s for the two ``init_states`` runs, and a smaller
@@ -220,12 +220,11 @@ by CPU time on eight cores, so we expect about three minutes more wall time.
 Results
 -------
 
-We ran every suite run that leaves a data file (the Z = 16 core and encoder
-sets, the statistics and register runs, and the ``trx_z16`` and ``rx2_z16``
-lists of ``toptb-test`` and ``toptb-sched``), and then ``make coverage`` on
-their 141 data files (56 ``trx_z16`` tests, 50 ``rx2_z16`` tests, 16 core
-sets, 7 encoder sets and 12 statistics and register runs), with 72 points
-excluded by 8 entries. Every run passed.
+The figures below are from ``make coverage`` within one run of ``.ci/run``
+on a clean clone, over 144 data files (the Z = 16 core and encoder sets, the
+statistics and register runs, and the ``trx_z16`` and ``rx2_z16`` lists of
+``toptb-test`` and ``toptb-sched``), with 72 points excluded by 8 entries.
+Every run passed.
 
 ======  ====================  ====================
 Unit    Lines                 Branches
@@ -233,22 +232,22 @@ Unit    Lines                 Branches
 core    104 of 104 (100%)     114 of 114 (100%)
 csr     53 of 53 (100%)       96 of 96 (100%)
 ctab    82 of 82 (100%)       88 of 88 (100%)
-disp    45 of 45 (100%)       73 of 74 (98.6%)
+disp    45 of 45 (100%)       74 of 74 (100%)
 enc     66 of 66 (100%)       100 of 100 (100%)
 gov     9 of 9 (100%)         6 of 6 (100%)
 ing     58 of 58 (100%)       98 of 98 (100%)
 lbuf    21 of 21 (100%)       38 of 38 (100%)
 ram     5 of 5 (100%)         16 of 16 (100%)
 rob     56 of 56 (100%)       82 of 82 (100%)
-stat    35 of 35 (100%)       50 of 50 (100%)
+stat    35 of 35 (100%)       52 of 52 (100%)
 top     4 of 4 (100%)         4 of 4 (100%)
-Total   538 of 538 (100%)     765 of 766 (99.9%)
+Total   538 of 538 (100%)     768 of 768 (100%)
 ======  ====================  ====================
 
-Every one of the 26 cover points was hit. The one point that no run reached
-is the arm of the weighted round robin in ``btn_disp`` that keeps the same
-stream for a second dispatch. Only ``wrr_share`` runs traffic with a weight
-above 1, and it is a known failure outside ``make test``.
+Every one of the 26 cover points was hit, and every line and branch point
+was reached. The arm of the weighted round robin in ``btn_disp`` that keeps
+the same stream for a second dispatch is reached by ``wrr_share``, the only
+test with a weight above 1.
 
 The two ingress points that earlier runs missed are reached by
 ``abort_tail`` and ``abort_held`` on both builds. Both need an ING_ABORT
