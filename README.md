@@ -72,7 +72,7 @@ make ci          # lint, test, elab, formal, mutants and coverage: the CI comman
 make lint        # Verilator -Wall and slang on both builds at Z = 64, 16 and 4
 make test        # model, core, encoder and statistics unit tests, top-level tests
 make elab        # Yosys: no latch, loop, undriven or multiply driven net
-make formal      # SymbiYosys proofs at Z = 4
+make formal      # SymbiYosys proofs (Z = 4, statistics at the product size)
 make mutants     # the planted faults of dv/mutants/table.csv marked for CI
 make coverage    # line and branch coverage of the RTL and the cover points
 make model       # accuracy of the fixed-point model (outside CI)
