@@ -102,8 +102,8 @@ port. The slot is taken with ``i_alloc_take`` one cycle or more later, when the
 first beat leaves the FIFO, and the first beat waits there while no slot is
 offered. An abort marks the newest queued beat of the frame as its end, or
 closes the word builder's frame directly when the FIFO holds none.
-``o_slot_wait`` is high while the port has a frame in progress or offers a
-first beat (the same as ``o_in_frame``), for the lbuf's slot reserves.
+The lbuf's slot reserve of the port's stream is requested while
+``o_in_frame`` is high (a frame in progress or a first beat offered).
 
 The prediction assumes that a slot offered to a port and not taken is still
 offered to it in the next cycle. The present lbuf offers a lone free slot to

@@ -462,13 +462,11 @@ module btn_csr
   assign o_st_counter = addr_r[STAT_COUNTER_LSB+:STAT_COUNTER_W];
 
   // The ingress needs an abort one cycle ahead to hold its registered TREADY
-  // low in the access cycle, so this decode comes straight from the pins. It
-  // repeats the strobe and reserved-bit checks, because a refused write must
-  // not stall a port, which would add a BACKPRESSURE cycle.
+  // low in the access cycle, so this decode comes straight from the pins. A
+  // refused write must not stall a port, which would add a BACKPRESSURE cycle.
   logic abort_ok;
 
-  assign abort_ok = i_psel && !i_penable && i_pwrite && (i_paddr == REG_ING_ABORT)
-      && (i_pstrb == 4'hF) && !(|(i_pwdata & ~STREAM_WRITABLE));
+  assign abort_ok = i_psel && !i_penable && i_pwrite && sel_abort && !local_err;
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_abort_next
     assign o_abort_next[s] = abort_ok && i_pwdata[s];

@@ -37,9 +37,6 @@ module btn_ing
     output logic o_hdr_err,
     output logic o_len_err,
 
-    // WAIT FOR A BUFFER SLOT
-    output logic o_slot_wait,
-
     // LBUF SLOT ALLOCATION
     input  logic                   i_alloc_valid,
     input  logic [LBUF_SLOT_W-1:0] i_alloc_slot,
@@ -305,11 +302,6 @@ module btn_ing
 
   // FRAME EVENTS
   assign o_in_frame   = (state_r != PORT_IDLE) || i_llr_tvalid;
-
-  // A port keeps its stream's buffer reserve through a frame in progress, so
-  // the slot for its next first beat is held back while this frame is written.
-  assign o_slot_wait = o_in_frame;
-
   assign o_frame_end  = (accept && i_llr_tlast) || closing;
   assign o_alloc_take = pop && fifo_first_r[fifo_rd_r];
   assign o_ref_inc    = good_start;

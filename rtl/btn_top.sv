@@ -402,7 +402,6 @@ module btn_top
         .o_ref_bank(ref_inc_bank[port]),
         .o_hdr_err(hdr_err[port]),
         .o_len_err(len_err[port]),
-        .o_slot_wait(slot_wait[port]),
         .i_alloc_valid(alloc_valid[port]),
         .i_alloc_slot(alloc_slot[port]),
         .o_alloc_take(alloc_take[port]),
@@ -416,6 +415,10 @@ module btn_top
     );
 
     assign alloc_stream[port] = 1'(port);
+
+    // A port keeps its stream's buffer reserve through a frame in progress, so
+    // the slot for its next first beat is held back while this frame is written.
+    assign slot_wait[port] = in_frame[port];
   end
 
   // TRX stream 1 has no LLR port, and the policy has no effect in TRX.
