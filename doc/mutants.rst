@@ -242,12 +242,24 @@ finish within 600 s at depth 8 with four slots.
 The mutated module is read with its hierarchy kept, and every module below
 it becomes a black box in both designs. These modules are the same text in
 the two trees, so the proof only has to show that the pins of each box carry
-the same values. On this machine, with two jobs, the flat proof of row 25
-took 357 s over 317 partitions and the proof with black boxes 189 s over 105
-partitions. The flat proof ran past its 600 s limit on a slower CI machine.
-A copy of row 25 with the bound moved to ``MAG_MAX - 2``, which is not
-equivalent, fails the proof with black boxes at partition ``p1_mag``.
-A design that fails to flatten, holds a latch or a flop on another clock
+the same values.
+
+eqy then runs twice. The first run only partitions the two designs, and
+``mutate.py`` compares the gold and gate netlists of each partition as
+sets of wires, connections and cells, with cell names left out. A
+partition whose two netlists are the same is equal by construction and is
+given eqy's dummy strategy. Every other partition is pinned to the sby
+strategy in the second run, and the row is equivalent when sby proves each
+of them. The log of the row ends with the count of each kind.
+
+For row 25 the first run finds 105 partitions, of which 8 differ. On this
+machine the row takes 40 s, against 189 s when sby also proved the 97
+partitions that are the same (up to 51 s for a slot's row table). That proof
+ran past its 600 s limit on the slower CI machine. A copy of row 25 with the
+bound moved to ``MAG_MAX - 2``, which is not equivalent, fails at partition
+``p1_mag``.
+
+In ``miter.py``, a design that fails to flatten, holds a latch or a flop on another clock
 edge, or whose state does not pair up by name stops the proof with an
 error, which counts as unproved.
 

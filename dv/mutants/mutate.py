@@ -541,11 +541,63 @@ def build_files(tree):
     return [tree / "rtl" / name for name in names]
 
 
+def netlist_blocks(path):
+    """The gold and gate modules of an eqy partition as multisets of blocks.
+
+    A block is one wire, connection or cell with its attributes, and a cell's
+    own name is left out, because nothing in RTLIL refers to it. Two modules
+    with the same multiset are the same netlist.
+    """
+    modules = {}
+    current = None
+    pending = []
+    block = None
+    for raw in path.read_text().splitlines():
+        line = raw.strip()
+        match = re.match(r"module \\(gold|gate)\.", line)
+        if match:
+            current = match.group(1)
+            modules[current] = {}
+            continue
+        if current is None:
+            continue
+        if block is not None:
+            block.append(line)
+            if line == "end":
+                key = tuple(block)
+                modules[current][key] = modules[current].get(key, 0) + 1
+                block = None
+            continue
+        if line == "end":
+            current = None
+        elif line.startswith("attribute "):
+            pending.append(line)
+        elif line.startswith(("cell ", "process ", "memory ")):
+            if line.startswith("cell "):
+                line = " ".join(line.split()[:2])
+            block = pending + [line]
+            pending = []
+        else:
+            key = tuple(pending + [line])
+            modules[current][key] = modules[current].get(key, 0) + 1
+            pending = []
+    return modules
+
+
+def partition_names(work):
+    """The partitions of an eqy work folder, from the second word of each line."""
+    listing = work / "partition.list"
+    if not listing.exists():
+        return None
+    return [line.split()[1] for line in listing.read_text().splitlines() if line.strip()]
+
+
 def eqy_job(job, gold, gate, out, args, stop):
     """Prove the mutated module equal to the original at the row's parameters.
 
     Registers are matched by name, so the proof holds for the given
-    parameters only. Returns eqy's exit code, or None on a time-out.
+    parameters only. Returns 0 when every partition that differs is proved,
+    1 when one is not, or None on a time-out.
     """
     source = (gate / job.row["file"]).read_text()
     module = re.search(r"^module\s+(\w+)", source, re.M).group(1)
@@ -557,20 +609,59 @@ def eqy_job(job, gold, gate, out, args, stop):
 
     # Every module below the mutated one is the same text in both trees, so
     # it is kept as a black box. eqy then proves the pins of each box equal
-    # instead of its contents, which halves the proof time of a core row.
+    # instead of its contents.
     def read(tree):
         files = " ".join(str(path) for path in build_files(tree))
         return (f"read_slang -D SYNTHESIS {files} --top {module} {' '.join(params)} --keep-hierarchy\n"
                 f"hierarchy -top {module}\nblackbox =* ={module} %d\n"
                 f"prep -top {module}\nmemory_map\nopt_clean\n")
-    # Only the sby strategy is used. The sat strategy passed a register whose
+
+    # Only the sby strategy proves. The sat strategy passed a register whose
     # reset value was changed (rows 1 and 6, which the tests kill).
-    config = out / "mutant.eqy"
-    config.write_text(
-        "[gold]\n" + read(gold) + "\n[gate]\n" + read(gate) + "\n[collect *]\njoin *\n"
-        + f"\n[strategy sby]\nuse sby\ndepth {args.eqy_depth}\nengine smtbmc bitwuzla\n")
-    command = ["eqy", "-f", "-j", str(args.build_jobs), "-d", str(out / "eqy"), str(config)]
-    return run_logged(command, out, out / "test.log", args.run_timeout, stop)
+    def config(name, changed):
+        rules = "".join(f"pin {part}\napply {part}\n" for part in changed) or "noapply *\n"
+        text = ("[gold]\n" + read(gold) + "\n[gate]\n" + read(gate) + "\n[collect *]\njoin *\n"
+                + f"\n[strategy sby]\nuse sby\ndepth {args.eqy_depth}\nengine smtbmc bitwuzla\n{rules}"
+                + "\n[strategy same]\nuse dummy\n")
+        path = out / f"{name}.eqy"
+        path.write_text(text)
+        return str(path)
+
+    # First pass: partition only. A partition whose gold and gate netlists
+    # are the same is equal by construction and gets the dummy strategy, and
+    # every other partition goes to sby. Proving the same ones cost up to a
+    # minute each (a slot's row table) and pushed row 25 past its time limit.
+    deadline = time.time() + args.run_timeout
+    setup = out / "eqy_setup"
+    command = ["eqy", "-f", "-m", "-d", str(setup), config("setup", [])]
+    code = run_logged(command, out, out / "test.log", args.run_timeout, stop)
+    if code != 0:
+        return code
+    names = partition_names(setup)
+    changed = []
+    for name in names:
+        halves = netlist_blocks(setup / "partitions" / f"{name}.il")
+        if set(halves) != {"gold", "gate"} or halves["gold"] != halves["gate"]:
+            changed.append(name)
+
+    work = out / "eqy"
+    command = ["eqy", "-f", "-j", str(args.build_jobs), "-d", str(work), config("mutant", changed)]
+    limit = deadline - time.time()
+    code = run_logged(command, out, out / "test.log", limit, stop) if limit > 0 else None
+    if code is None:
+        return None
+    if partition_names(work) != names:
+        note = "the two passes made different partitions"
+        code = 1
+    else:
+        status = [work / "strategies" / name / "sby" / "status" for name in changed]
+        proved = [path for path in status if path.exists() and path.read_text().split()[:1] == ["PASS"]]
+        note = (f"{len(names)} partitions, {len(names) - len(changed)} the same netlist in both,"
+                f" {len(proved)} of {len(changed)} that differ proved by sby")
+        code = 0 if len(proved) == len(changed) else 1
+    with (out / "test.log").open("a") as handle:
+        handle.write(f"eqy: {note}\n")
+    return code
 
 
 def miter_job(job, gold, gate, out, args, stop):
