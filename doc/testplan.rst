@@ -433,9 +433,9 @@ meant for separating a reset fault from a later one and is never used in CI.
 Known failures
 --------------
 
-No statistics test is a known failure. We ran every statistics test and
-``regs_all`` at Z = 16 on both builds, and ``stat_window``, ``stat_meet``,
-``stat_reset`` and ``regs_all`` on RX2 at Z = 64, and all of them passed.
+No statistics test is a known failure. Every statistics test and
+``regs_all`` passed at Z = 16 on both builds in ``make toptb-test``, and
+every one of them passed at Z = 64 on both builds in the runs below.
 
 =====================  ========  ==============================================
 Test                   Build     Figures
@@ -445,37 +445,51 @@ stat_mixed             TRX       263 frames and 23 governor cuts over 9
 stat_mixed             RX2       400 frames, 56 and 2 governor cuts
 stat_stall             TRX       4,502 and 4,694 backpressure cycles on streams
                                  0 and 1
-stat_meet              all       The WIN cause arrives 2 cycles after the
-                                 delivery. WIN_MEAN read 1 cycle after it
-                                 shows the new window.
-stat_window            RX2 Z64   Passes with the 8-cycle wait, and also with
-                                 waits of 1, 2 and 4. With no wait, WIN_MEAN0
-                                 reads 0x000F0500 where the model has
-                                 0x00100800.
+stat_meet              all       The WIN cause arrives 1 cycle after the
+                                 delivery. A W1C write 1 cycle early or in the
+                                 same cycle leaves it set, 1 cycle late clears
+                                 it. WIN_MEAN shows the new window from 3
+                                 cycles after the delivery.
+stat_window            RX2 Z64   Passes with the ``WIN_MEAN_LATENCY`` wait of
+                                 3 cycles. With no wait, WIN_MEAN0 reads the
+                                 previous window.
 =====================  ========  ==============================================
 
-We also ran ``stat_mixed``, ``stat_stall`` and ``stat_reset_traffic`` once
-on TRX at Z = 64, outside CI, and all three passed. The simulator was the
-``trx_z64`` build of ``dv/top/top.mk`` and the run was::
+At Z = 64 we ran every statistics and register test on both builds with
+``make -f dv/top/top.mk toptb-run``, for example::
 
-    cd dv/top && python top_tests.py --build-dir ../../build/toptb --init 2 --jobs 2 \
-      --run trx_z64 stat_mixed stat_stall stat_reset_traffic
+    make -f dv/top/top.mk toptb-run TOPTB_CONFIG=rx2_z64 TOPTB_TESTS="stat_mixed \
+      stat_stall stat_reset_traffic stat_snap_edge stat_reset hdr_wait stat_window \
+      stat_meet regs_all"
 
-which is the run of ``make -f dv/top/top.mk toptb-run TOPTB_CONFIG=trx_z64
-TOPTB_TESTS="stat_mixed stat_stall stat_reset_traffic"`` without its build
-step. These tests write the model's per-iteration history at every Z, so
-governor-cut frames are checked at Z = 64 as well. The RX2 build at Z = 64
-has not been run with them.
+All nine passed on TRX and on RX2, and ``wrr_share`` and ``rsv_park`` passed
+on RX2 as well. These tests write the model's per-iteration history at every
+Z, so governor-cut frames are checked at Z = 64 as well. ``stat_mixed`` and
+``stat_stall`` have since joined the Z = 64 lists of ``make toptb-test``,
+and the others run at Z = 64 only by hand.
 
 ==================  ========  =================================================
 Test                Build     Figures
 ==================  ========  =================================================
-stat_mixed          TRX Z64   264 frames and 50 governor cuts in 10
-                              snapshots, every interval read, 103 s
+stat_mixed          TRX Z64   264 frames and 50 governor cuts over 9
+                              intervals, every interval read, 91 s
+stat_mixed          RX2 Z64   408 frames, 40 and 40 governor cuts over 9
+                              intervals, HDR_DROP 9 and 5, LEN_ERR 19 and 15,
+                              107 s
 stat_stall          TRX Z64   4,486 and 4,725 backpressure cycles on streams 0
-                              and 1, 85 s
-stat_reset_traffic  TRX Z64   53 frames after the reset over 4 intervals, 58 s
+                              and 1, 77 s
+stat_stall          RX2 Z64   266 frames, 6,680 and 6,699 backpressure cycles,
+                              77 s
+stat_reset_traffic  TRX Z64   53 frames after the reset over 4 intervals, 83 s
+stat_reset_traffic  RX2 Z64   44 frames after the reset over 4 intervals, 70 s
+stat_snap_edge      TRX Z64   20 intervals, 349 frames, 83 s
+stat_snap_edge      RX2 Z64   26 intervals, 426 frames, 86 s
+wrr_share           RX2 Z64   212 of 283 frames at weights 3 and 1, 146 s
 ==================  ========  =================================================
+
+On RX2 we also ran the three long tests again on their generated folders
+with other simulator seeds (initial states 902, 200 and 324), and all three
+passed.
 
 Governor, dispatch policy and parking
 -------------------------------------

@@ -27,7 +27,7 @@ TOPTB_CODEC_TESTS := regs_all stat_mixed stat_window stat_stall stat_reset stat_
   stat_meet stat_snap_edge hdr_wait
 TOPTB_TRX_ONLY := enc_rates enc_hdr enc_len enc_abort enc_bp enc_commit enc_wsel enc_reset \
   enc_tput codec_load
-TOPTB_CODEC64_TESTS := regs_all stat_window stat_meet
+TOPTB_CODEC64_TESTS := regs_all stat_window stat_meet stat_mixed stat_stall
 TOPTB_TRX64_ONLY := enc_rates enc_len
 TOPTB_TRX16_TESTS ?= $(filter-out $(TOPTB_TRX16_FAIL),$(TOPTB_Z16_TESTS) $(TOPTB_CODEC_TESTS) \
   $(TOPTB_TRX_ONLY))

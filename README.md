@@ -129,9 +129,9 @@ Features not built yet:
   or follow one cycle apart, so `stat_snap_edge` places the snapshot two
   cycles before and after an abort. Its aborted encoder frames carry no stall
   cycles, because in our runs the encoder input stalled only on a last beat.
-- `stat_mixed`, `stat_stall` and `stat_reset_traffic` run in CI at Z = 16
-  only. They passed once on TRX at Z = 64 outside CI (see
-  [doc/testplan.rst](doc/testplan.rst)), and RX2 at Z = 64 has not been run.
+- `stat_reset_traffic`, `stat_snap_edge`, `stat_reset` and `hdr_wait` run
+  in CI at Z = 16 only. They passed at Z = 64 on both builds outside CI (see
+  [doc/testplan.rst](doc/testplan.rst)).
 
 Targets missed or not measured:
 
