@@ -1,6 +1,7 @@
 // Whole statistics unit with a free environment, for the event capture proof.
 module btn_stat_capture_formal
   import btn_pkg::*;
+  import btn_stat_tap_pkg::*;
 #(
     parameter int BUILD  = BUILD_TRX,
     parameter int STREAM = 0
@@ -36,7 +37,6 @@ module btn_stat_capture_formal
     input logic [ENTRY_W-1:0] i_watch_entry
 );
 
-  localparam int BANKS = 2;
   localparam int FRAME_COUNTERS = STAT_COUNTERS - 1;
   localparam int MACRO_WIDTH = 64;  // fakeregfile_64x64 tiles of the frame RAM
   localparam int FRAME_COLUMNS = (FRAME_COUNTERS * STAT_W + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -45,7 +45,7 @@ module btn_stat_capture_formal
   localparam int MEAN_SHIFT = 8;  // MEAN has eight fraction bits
 
   typedef logic [STAT_W-1:0] count_t;
-  typedef logic [FRAME_COUNTERS-1:0][STAT_W-1:0] word_t;
+  typedef tap_word_t word_t;
 
   function automatic int frame_index(input int counter);
     return (counter < STAT_BACKPRESSURE) ? counter : counter - 1;
@@ -57,14 +57,6 @@ module btn_stat_capture_formal
       sum[k] = left[k] + right[k];
     end
     return sum;
-  endfunction
-
-  function automatic word_t widen(input logic [FRAME_COUNTERS-1:0][FLIP_W-1:0] inc);
-    word_t word;
-    for (int k = 0; k < FRAME_COUNTERS; k++) begin
-      word[k] = count_t'(inc[k]);
-    end
-    return word;
   endfunction
 
   // RESET IN THE FIRST CYCLE ONLY
@@ -326,144 +318,38 @@ module btn_stat_capture_formal
 
   // UPDATE UNITS OF THE WATCHED STREAM
   // The helper invariants follow the watched entry through both update units,
-  // so they name the units' pipeline registers and RAM words.
-  logic                                live;
-  logic                                event_bank;
-  logic   [NUM_STREAMS-1:0][BANKS-1:0] frame_stale_all;
-  word_t  [NUM_STREAMS-1:0][BANKS-1:0] frame_stored_all;
-  logic   [NUM_STREAMS-1:0][BANKS-1:0] flush_stale_all;
-  count_t [NUM_STREAMS-1:0][BANKS-1:0] flush_stored_all;
+  // so they name the units' pipeline registers and RAM words. A tap bound into
+  // every unit packs its registers, with the backpressure count as counter 0.
+  bind btn_stat_rmw btn_stat_tap #(
+      .COUNTERS(COUNTERS),
+      .INC_W(INC_W)
+  ) u_tap (.o_unit());
 
-  assign live       = u_stat.g_stream[0].u_frames.i_live;
+  localparam int FRAMES = 0;
+  localparam int BACKPRESSURE = 1;
+  localparam int UNITS = 2;
+
+  logic                                 live;
+  logic                                 event_bank;
+  tap_unit_t [UNITS-1:0]                unit;
+  word_t     [UNITS-1:0][TAP_BANKS-1:0] stored;
+
+  assign live = u_stat.g_stream[0].u_frames.i_live;
   assign event_bank = u_stat.g_stream[0].u_frames.i_bank;
+  assign unit[FRAMES] = u_stat.g_stream[STREAM].u_frames.u_tap.o_unit;
+  assign unit[BACKPRESSURE] = u_stat.g_stream[STREAM].u_backpressure.u_tap.o_unit;
 
-  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_ram
-    for (genvar b = 0; b < BANKS; b++) begin : g_bank
-      logic [FRAME_COLUMNS*MACRO_WIDTH-1:0] frame_word;
+  for (genvar b = 0; b < TAP_BANKS; b++) begin : g_bank
+    logic [FRAME_COLUMNS*MACRO_WIDTH-1:0] frame_word;
 
-      for (genvar c = 0; c < FRAME_COLUMNS; c++) begin : g_column
-        assign frame_word[c*MACRO_WIDTH+:MACRO_WIDTH] = u_stat.g_stream[s].u_frames.g_bank[b]
-            .u_ram.g_macro.g_row[0].g_col[c].g_64x64.u_macro.u_model.mem_r[watch_entry_r];
-      end
-
-      assign frame_stale_all[s][b] = u_stat.g_stream[s].u_frames.stale_r[b][watch_entry_r];
-      assign frame_stored_all[s][b] = frame_word[FRAME_COUNTERS*STAT_W-1:0];
-      assign flush_stale_all[s][b] = u_stat.g_stream[s].u_backpressure.stale_r[b][watch_entry_r];
-      assign flush_stored_all[s][b] =
-          u_stat.g_stream[s].u_backpressure.g_bank[b].u_ram.g_flops.mem_r[watch_entry_r];
+    for (genvar c = 0; c < FRAME_COLUMNS; c++) begin : g_column
+      assign frame_word[c*MACRO_WIDTH+:MACRO_WIDTH] = u_stat.g_stream[STREAM].u_frames.g_bank[b]
+          .u_ram.g_macro.g_row[0].g_col[c].g_64x64.u_macro.u_model.mem_r[watch_entry_r];
     end
-  end
 
-  // FRAME COUNTS UNIT
-  logic                frame_a_valid;
-  logic  [ENTRY_W-1:0] frame_a_addr;
-  word_t               frame_a_inc;
-  logic                frame_b_valid;
-  logic                frame_b_bank;
-  logic  [ENTRY_W-1:0] frame_b_addr;
-  word_t               frame_b_inc;
-  word_t               frame_b_old;
-  logic                frame_c_valid;
-  logic                frame_c_bank;
-  logic  [ENTRY_W-1:0] frame_c_addr;
-  word_t               frame_c_word;
-  logic                frame_d_valid;
-  logic                frame_d_bank;
-  logic  [ENTRY_W-1:0] frame_d_addr;
-  word_t               frame_d_word;
-
-  always_comb begin
-    if (watch_stream) begin
-      frame_a_valid = u_stat.g_stream[1].u_frames.i_valid;
-      frame_a_addr  = u_stat.g_stream[1].u_frames.i_addr;
-      frame_a_inc   = widen(u_stat.g_stream[1].u_frames.i_inc);
-      frame_b_valid = u_stat.g_stream[1].u_frames.b_valid_r;
-      frame_b_bank  = u_stat.g_stream[1].u_frames.b_bank_r;
-      frame_b_addr  = u_stat.g_stream[1].u_frames.b_addr_r;
-      frame_b_inc   = widen(u_stat.g_stream[1].u_frames.b_inc_r);
-      frame_b_old   = u_stat.g_stream[1].u_frames.b_old;
-      frame_c_valid = u_stat.g_stream[1].u_frames.c_valid_r;
-      frame_c_bank  = u_stat.g_stream[1].u_frames.c_bank_r;
-      frame_c_addr  = u_stat.g_stream[1].u_frames.c_addr_r;
-      frame_c_word  = u_stat.g_stream[1].u_frames.c_word_r;
-      frame_d_valid = u_stat.g_stream[1].u_frames.d_valid_r;
-      frame_d_bank  = u_stat.g_stream[1].u_frames.d_bank_r;
-      frame_d_addr  = u_stat.g_stream[1].u_frames.d_addr_r;
-      frame_d_word  = u_stat.g_stream[1].u_frames.d_word_r;
-    end else begin
-      frame_a_valid = u_stat.g_stream[0].u_frames.i_valid;
-      frame_a_addr  = u_stat.g_stream[0].u_frames.i_addr;
-      frame_a_inc   = widen(u_stat.g_stream[0].u_frames.i_inc);
-      frame_b_valid = u_stat.g_stream[0].u_frames.b_valid_r;
-      frame_b_bank  = u_stat.g_stream[0].u_frames.b_bank_r;
-      frame_b_addr  = u_stat.g_stream[0].u_frames.b_addr_r;
-      frame_b_inc   = widen(u_stat.g_stream[0].u_frames.b_inc_r);
-      frame_b_old   = u_stat.g_stream[0].u_frames.b_old;
-      frame_c_valid = u_stat.g_stream[0].u_frames.c_valid_r;
-      frame_c_bank  = u_stat.g_stream[0].u_frames.c_bank_r;
-      frame_c_addr  = u_stat.g_stream[0].u_frames.c_addr_r;
-      frame_c_word  = u_stat.g_stream[0].u_frames.c_word_r;
-      frame_d_valid = u_stat.g_stream[0].u_frames.d_valid_r;
-      frame_d_bank  = u_stat.g_stream[0].u_frames.d_bank_r;
-      frame_d_addr  = u_stat.g_stream[0].u_frames.d_addr_r;
-      frame_d_word  = u_stat.g_stream[0].u_frames.d_word_r;
-    end
-  end
-
-  // BACKPRESSURE UNIT
-  logic                 flush_a_valid;
-  logic   [ENTRY_W-1:0] flush_a_addr;
-  count_t               flush_a_inc;
-  logic                 flush_b_valid;
-  logic                 flush_b_bank;
-  logic   [ENTRY_W-1:0] flush_b_addr;
-  count_t               flush_b_inc;
-  count_t               flush_b_old;
-  logic                 flush_c_valid;
-  logic                 flush_c_bank;
-  logic   [ENTRY_W-1:0] flush_c_addr;
-  count_t               flush_c_word;
-  logic                 flush_d_valid;
-  logic                 flush_d_bank;
-  logic   [ENTRY_W-1:0] flush_d_addr;
-  count_t               flush_d_word;
-
-  always_comb begin
-    if (watch_stream) begin
-      flush_a_valid = u_stat.g_stream[1].u_backpressure.i_valid;
-      flush_a_addr  = u_stat.g_stream[1].u_backpressure.i_addr;
-      flush_a_inc   = u_stat.g_stream[1].u_backpressure.i_inc;
-      flush_b_valid = u_stat.g_stream[1].u_backpressure.b_valid_r;
-      flush_b_bank  = u_stat.g_stream[1].u_backpressure.b_bank_r;
-      flush_b_addr  = u_stat.g_stream[1].u_backpressure.b_addr_r;
-      flush_b_inc   = u_stat.g_stream[1].u_backpressure.b_inc_r;
-      flush_b_old   = u_stat.g_stream[1].u_backpressure.b_old;
-      flush_c_valid = u_stat.g_stream[1].u_backpressure.c_valid_r;
-      flush_c_bank  = u_stat.g_stream[1].u_backpressure.c_bank_r;
-      flush_c_addr  = u_stat.g_stream[1].u_backpressure.c_addr_r;
-      flush_c_word  = u_stat.g_stream[1].u_backpressure.c_word_r;
-      flush_d_valid = u_stat.g_stream[1].u_backpressure.d_valid_r;
-      flush_d_bank  = u_stat.g_stream[1].u_backpressure.d_bank_r;
-      flush_d_addr  = u_stat.g_stream[1].u_backpressure.d_addr_r;
-      flush_d_word  = u_stat.g_stream[1].u_backpressure.d_word_r;
-    end else begin
-      flush_a_valid = u_stat.g_stream[0].u_backpressure.i_valid;
-      flush_a_addr  = u_stat.g_stream[0].u_backpressure.i_addr;
-      flush_a_inc   = u_stat.g_stream[0].u_backpressure.i_inc;
-      flush_b_valid = u_stat.g_stream[0].u_backpressure.b_valid_r;
-      flush_b_bank  = u_stat.g_stream[0].u_backpressure.b_bank_r;
-      flush_b_addr  = u_stat.g_stream[0].u_backpressure.b_addr_r;
-      flush_b_inc   = u_stat.g_stream[0].u_backpressure.b_inc_r;
-      flush_b_old   = u_stat.g_stream[0].u_backpressure.b_old;
-      flush_c_valid = u_stat.g_stream[0].u_backpressure.c_valid_r;
-      flush_c_bank  = u_stat.g_stream[0].u_backpressure.c_bank_r;
-      flush_c_addr  = u_stat.g_stream[0].u_backpressure.c_addr_r;
-      flush_c_word  = u_stat.g_stream[0].u_backpressure.c_word_r;
-      flush_d_valid = u_stat.g_stream[0].u_backpressure.d_valid_r;
-      flush_d_bank  = u_stat.g_stream[0].u_backpressure.d_bank_r;
-      flush_d_addr  = u_stat.g_stream[0].u_backpressure.d_addr_r;
-      flush_d_word  = u_stat.g_stream[0].u_backpressure.d_word_r;
-    end
+    assign stored[FRAMES][b] = frame_word[FRAME_COUNTERS*STAT_W-1:0];
+    assign stored[BACKPRESSURE][b] = word_t'(u_stat.g_stream[STREAM].u_backpressure.g_bank[b]
+        .u_ram.g_flops.mem_r[watch_entry_r]);
   end
 
   // WATCHED STREAM FLOPS
@@ -476,59 +362,45 @@ module btn_stat_capture_formal
   assign unit_stalls   = u_stat.stall_count_r[watch_stream];
 
   // WATCHED ENTRY IN FLIGHT AND STORED, PER BANK
-  logic   [  BANKS-1:0] frame_b;
-  logic   [  BANKS-1:0] frame_c;
-  logic   [  BANKS-1:0] frame_d;
-  logic   [  BANKS-1:0] frame_stale;
-  word_t  [  BANKS-1:0] frame_stored;
-  word_t  [  BANKS-1:0] frame_value;
-  word_t  [  BANKS-1:0] frame_settled;
-  word_t  [  BANKS-1:0] frame_expected;
-  word_t  [  BANKS-1:0] frame_interval;
-  logic   [  BANKS-1:0] flush_b;
-  logic   [  BANKS-1:0] flush_c;
-  logic   [  BANKS-1:0] flush_d;
-  logic   [  BANKS-1:0] flush_stale;
-  count_t [  BANKS-1:0] flush_stored;
-  count_t [  BANKS-1:0] flush_value;
-  count_t [  BANKS-1:0] flush_settled;
-  count_t [  BANKS-1:0] flush_expected;
-  count_t [  BANKS-1:0] flush_interval;
-  logic   [ENTRY_W-1:0] pending_entry;
+  word_t [  UNITS-1:0]                current;
+  word_t [  UNITS-1:0]                completed;
+  logic  [  UNITS-1:0][TAP_BANKS-1:0] watched_b;
+  logic  [  UNITS-1:0][TAP_BANKS-1:0] watched_d;
+  logic  [  UNITS-1:0][TAP_BANKS-1:0] stale;
+  word_t [  UNITS-1:0][TAP_BANKS-1:0] settled;
+  word_t [  UNITS-1:0][TAP_BANKS-1:0] expected;
+  word_t [  UNITS-1:0][TAP_BANKS-1:0] interval;
+  logic  [ENTRY_W-1:0]                pending_entry;
+
+  assign current[FRAMES] = frame_current_r;
+  assign current[BACKPRESSURE] = word_t'(flush_current_r);
+  assign completed[FRAMES] = frame_completed_r;
+  assign completed[BACKPRESSURE] = word_t'(flush_completed_r);
+
+  function automatic logic watched(input tap_stage_t stage, input int bank,
+                                   input logic [ENTRY_W-1:0] entry);
+    return stage.valid && (stage.bank == 1'(bank)) && (stage.addr == entry);
+  endfunction
 
   always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      frame_stale[b] = frame_stale_all[watch_stream][b];
-      frame_stored[b] = frame_stored_all[watch_stream][b];
-      frame_b[b] = frame_b_valid && (frame_b_bank == 1'(b)) && (frame_b_addr == watch_entry_r);
-      frame_c[b] = frame_c_valid && (frame_c_bank == 1'(b)) && (frame_c_addr == watch_entry_r);
-      frame_d[b] = frame_d_valid && (frame_d_bank == 1'(b)) && (frame_d_addr == watch_entry_r);
-      frame_value[b] = frame_stale[b] ? '0 : frame_stored[b];
-      frame_settled[b] = frame_c[b] ? frame_c_word : frame_value[b];
-      frame_expected[b] = frame_settled[b];
-      if (frame_b[b]) begin
-        frame_expected[b] = add(frame_expected[b], frame_b_inc);
+    for (int u = 0; u < UNITS; u++) begin
+      for (int b = 0; b < TAP_BANKS; b++) begin
+        watched_b[u][b] = watched(unit[u].b, b, watch_entry_r);
+        watched_d[u][b] = watched(unit[u].d, b, watch_entry_r);
+        stale[u][b] = unit[u].stale[b][watch_entry_r];
+        settled[u][b] = stale[u][b] ? '0 : stored[u][b];
+        if (watched(unit[u].c, b, watch_entry_r)) begin
+          settled[u][b] = unit[u].c.word;
+        end
+        expected[u][b] = settled[u][b];
+        if (watched_b[u][b]) begin
+          expected[u][b] = add(expected[u][b], unit[u].b.word);
+        end
+        if (watched(unit[u].a, b, watch_entry_r)) begin
+          expected[u][b] = add(expected[u][b], unit[u].a.word);
+        end
+        interval[u][b] = (live == 1'(b)) ? current[u] : completed[u];
       end
-      if (frame_a_valid && (event_bank == 1'(b)) && (frame_a_addr == watch_entry_r)) begin
-        frame_expected[b] = add(frame_expected[b], frame_a_inc);
-      end
-      frame_interval[b] = (live == 1'(b)) ? frame_current_r : frame_completed_r;
-
-      flush_stale[b] = flush_stale_all[watch_stream][b];
-      flush_stored[b] = flush_stored_all[watch_stream][b];
-      flush_b[b] = flush_b_valid && (flush_b_bank == 1'(b)) && (flush_b_addr == watch_entry_r);
-      flush_c[b] = flush_c_valid && (flush_c_bank == 1'(b)) && (flush_c_addr == watch_entry_r);
-      flush_d[b] = flush_d_valid && (flush_d_bank == 1'(b)) && (flush_d_addr == watch_entry_r);
-      flush_value[b] = flush_stale[b] ? '0 : flush_stored[b];
-      flush_settled[b] = flush_c[b] ? flush_c_word : flush_value[b];
-      flush_expected[b] = flush_settled[b];
-      if (flush_b[b]) begin
-        flush_expected[b] += flush_b_inc;
-      end
-      if (flush_a_valid && (event_bank == 1'(b)) && (flush_a_addr == watch_entry_r)) begin
-        flush_expected[b] += flush_a_inc;
-      end
-      flush_interval[b] = (live == 1'(b)) ? flush_current_r : flush_completed_r;
     end
     pending_entry = frame_open_r ? frame_entry_r : offer_entry_r;
   end
@@ -664,10 +536,8 @@ module btn_stat_capture_formal
   assign unit_rd_backpressure = u_stat.rd_backpressure_r;
   assign unit_rd_mapped = u_stat.rd_mapped_r;
   assign unit_rd_index = u_stat.rd_index_r;
-  assign unit_frame_rd_data   = watch_stream ? u_stat.g_stream[1].u_frames.o_rd_data
-                                               : u_stat.g_stream[0].u_frames.o_rd_data;
-  assign unit_flush_rd_data   = watch_stream ? u_stat.g_stream[1].u_backpressure.o_rd_data
-                                               : u_stat.g_stream[0].u_backpressure.o_rd_data;
+  assign unit_frame_rd_data = u_stat.g_stream[STREAM].u_frames.o_rd_data;
+  assign unit_flush_rd_data = u_stat.g_stream[STREAM].u_backpressure.o_rd_data;
 
   // PROPERTIES
   logic   rd_watched;
@@ -720,25 +590,19 @@ module btn_stat_capture_formal
       end
 
       // helper invariants of the update units, per bank
-      if (frame_a_valid || flush_a_valid) begin
+      if (unit[FRAMES].a.valid || unit[BACKPRESSURE].a.valid) begin
         assert ((event_bank != live) == snapshot_r);
       end
-      for (int b = 0; b < BANKS; b++) begin
-        assert (frame_expected[b] == frame_interval[b]);
-        if (frame_b[b]) begin
-          assert (frame_b_old == frame_settled[b]);
-        end
-        if (frame_d[b]) begin
-          assert (!frame_stale[b]);
-          assert (frame_stored[b] == frame_d_word);
-        end
-        assert (flush_expected[b] == flush_interval[b]);
-        if (flush_b[b]) begin
-          assert (flush_b_old == flush_settled[b]);
-        end
-        if (flush_d[b]) begin
-          assert (!flush_stale[b]);
-          assert (flush_stored[b] == flush_d_word);
+      for (int u = 0; u < UNITS; u++) begin
+        for (int b = 0; b < TAP_BANKS; b++) begin
+          assert (expected[u][b] == interval[u][b]);
+          if (watched_b[u][b]) begin
+            assert (unit[u].b_old == settled[u][b]);
+          end
+          if (watched_d[u][b]) begin
+            assert (!stale[u][b]);
+            assert (stored[u][b] == unit[u].d.word);
+          end
         end
       end
 
