@@ -112,6 +112,11 @@ module btn_lbuf_formal
   logic        [NUM_STREAMS-1:0][OCC_W-1:0] held;
   logic        [NUM_STREAMS-1:0][OCC_W-1:0] held_taken;
   logic        [NUM_STREAMS-1:0][OCC_W-1:0] held_queued;
+  logic        [  NUM_PORTS-1:0]            offer_free;
+  logic        [  NUM_PORTS-1:0]            write_oldest;
+  logic        [NUM_STREAMS-1:0]            waiting;
+  logic        [NUM_STREAMS-1:0]            head_oldest;
+  logic                                     free_popped;
 
   assign granted = i_wr_valid & wr_ready;
 
@@ -132,6 +137,7 @@ module btn_lbuf_formal
       .i_wr_desc(i_wr_desc),
       .i_head_pop(i_head_pop),
       .i_head_slot(head_slot),
+      .i_head_desc(head_desc),
       .i_free(i_free),
       .i_free_slot(i_free_slot),
       .o_free(slot_free),
@@ -147,7 +153,12 @@ module btn_lbuf_formal
       .o_pop_seq(pop_seq),
       .o_held(held),
       .o_held_taken(held_taken),
-      .o_held_queued(held_queued)
+      .o_held_queued(held_queued),
+      .o_offer_free(offer_free),
+      .o_write_oldest(write_oldest),
+      .o_waiting(waiting),
+      .o_head_oldest(head_oldest),
+      .o_free_popped(free_popped)
   );
 
   // INGRESS RULES
@@ -161,10 +172,7 @@ module btn_lbuf_formal
           assume (alloc_valid[port]);
         end
         if (i_wr_valid[port]) begin
-          assume (slot_taken[i_wr_slot[port]]);
-          assume (slot_owner[i_wr_slot[port]] == 1'(port));
-          assume (slot_seq[i_wr_slot[port]] == done_seq[port]);
-          assume (i_wr_word[port] == slot_next_word[i_wr_slot[port]]);
+          assume (write_oldest[port]);
           assume (32'(i_wr_word[port]) < WORDS_PER_FRAME);
           assume (i_wr_desc[port].stream == 1'(port));
         end
@@ -183,7 +191,7 @@ module btn_lbuf_formal
         end
       end
       if (i_free) begin
-        assume (slot_popped[i_free_slot]);
+        assume (free_popped);
       end
     end
   end
@@ -261,7 +269,7 @@ module btn_lbuf_formal
       // a slot is offered only while no frame owns it, and never to both ports
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (alloc_valid[port]) begin
-          assert (slot_free[alloc_slot[port]]);
+          assert (offer_free[port]);
         end
       end
       if (NUM_PORTS == 2) begin
@@ -272,12 +280,9 @@ module btn_lbuf_formal
 
       // heads in take order per stream, each complete frame exactly once
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        assert (head_valid[s] == (queued[s] != '0));
+        assert (head_valid[s] == waiting[s]);
         if (head_valid[s]) begin
-          assert (slot_queued[head_slot[s]]);
-          assert (slot_owner[head_slot[s]] == 1'(s));
-          assert (slot_seq[head_slot[s]] == pop_seq[s]);
-          assert (head_desc[s] == slot_desc[head_slot[s]]);
+          assert (head_oldest[s]);
         end
       end
 

@@ -22,6 +22,7 @@ module btn_lbuf_record
     input frame_desc_t [  NUM_PORTS-1:0]             i_wr_desc,
     input logic        [NUM_STREAMS-1:0]             i_head_pop,
     input logic        [NUM_STREAMS-1:0][SLOT_W-1:0] i_head_slot,
+    input frame_desc_t [NUM_STREAMS-1:0]             i_head_desc,
     input logic                                      i_free,
     input logic        [     SLOT_W-1:0]             i_free_slot,
 
@@ -41,7 +42,14 @@ module btn_lbuf_record
     output logic [NUM_STREAMS-1:0][SEQ_W-1:0] o_pop_seq,
     output logic [NUM_STREAMS-1:0][OCC_W-1:0] o_held,
     output logic [NUM_STREAMS-1:0][OCC_W-1:0] o_held_taken,
-    output logic [NUM_STREAMS-1:0][OCC_W-1:0] o_held_queued
+    output logic [NUM_STREAMS-1:0][OCC_W-1:0] o_held_queued,
+
+    // RULES OF THE BUFFER PORTS
+    output logic [  NUM_PORTS-1:0] o_offer_free,    // the offered slot is free
+    output logic [  NUM_PORTS-1:0] o_write_oldest,  // next word of the oldest open frame
+    output logic [NUM_STREAMS-1:0] o_waiting,       // a complete frame waits for its pop
+    output logic [NUM_STREAMS-1:0] o_head_oldest,   // the head is the oldest complete frame
+    output logic                   o_free_popped    // the slot to free is popped
 );
 
   localparam logic [1:0] LIFE_FREE = 2'd0;
@@ -116,6 +124,23 @@ module btn_lbuf_record
         o_held_queued[owner_r[slot]] = o_held_queued[owner_r[slot]] + 1'b1;
       end
     end
+  end
+
+  // RULES
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      o_offer_free[port] = o_free[i_alloc_slot[port]];
+      o_write_oldest[port] = o_taken[i_wr_slot[port]]
+          && (owner_r[i_wr_slot[port]] == i_alloc_stream[port])
+          && (seq_r[i_wr_slot[port]] == done_seq_r[i_alloc_stream[port]])
+          && (i_wr_word[port] == next_word_r[i_wr_slot[port]]);
+    end
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      o_waiting[s] = done_seq_r[s] != pop_seq_r[s];
+      o_head_oldest[s] = o_queued[i_head_slot[s]] && (owner_r[i_head_slot[s]] == 1'(s))
+          && (seq_r[i_head_slot[s]] == pop_seq_r[s]) && (i_head_desc[s] == desc_r[i_head_slot[s]]);
+    end
+    o_free_popped = o_popped[i_free_slot];
   end
 
   assign o_owner     = owner_r;

@@ -31,18 +31,13 @@ module btn_lbuf_sva
   localparam int SEQ_W = 8;
 
   // SLOT RECORD
-  logic        [  NUM_PORTS-1:0]            granted;
-  logic        [      SLOTS-1:0]            slot_free;
-  logic        [      SLOTS-1:0]            slot_taken;
-  logic        [      SLOTS-1:0]            slot_queued;
-  logic        [      SLOTS-1:0]            slot_popped;
-  logic        [      SLOTS-1:0]            slot_owner;
-  logic        [      SLOTS-1:0][SEQ_W-1:0] slot_seq;
-  logic        [      SLOTS-1:0][      2:0] slot_next_word;
-  frame_desc_t [      SLOTS-1:0]            slot_desc;
-  logic        [NUM_STREAMS-1:0][SEQ_W-1:0] done_seq;
-  logic        [NUM_STREAMS-1:0][SEQ_W-1:0] pop_seq;
-  logic        [NUM_STREAMS-1:0][OCC_W-1:0] held;
+  logic [  NUM_PORTS-1:0]            granted;
+  logic [  NUM_PORTS-1:0]            offer_free;
+  logic [  NUM_PORTS-1:0]            write_oldest;
+  logic [NUM_STREAMS-1:0]            waiting;
+  logic [NUM_STREAMS-1:0]            head_oldest;
+  logic                              free_popped;
+  logic [NUM_STREAMS-1:0][OCC_W-1:0] held;
 
   assign granted = i_wr_valid & i_wr_ready;
 
@@ -63,40 +58,41 @@ module btn_lbuf_sva
       .i_wr_desc(i_wr_desc),
       .i_head_pop(i_head_pop),
       .i_head_slot(i_head_slot),
+      .i_head_desc(i_head_desc),
       .i_free(i_free),
       .i_free_slot(i_free_slot),
-      .o_free(slot_free),
-      .o_taken(slot_taken),
-      .o_queued(slot_queued),
-      .o_popped(slot_popped),
-      .o_owner(slot_owner),
-      .o_seq(slot_seq),
-      .o_next_word(slot_next_word),
-      .o_desc(slot_desc),
+      .o_free(),
+      .o_taken(),
+      .o_queued(),
+      .o_popped(),
+      .o_owner(),
+      .o_seq(),
+      .o_next_word(),
+      .o_desc(),
       .o_take_seq(),
-      .o_done_seq(done_seq),
-      .o_pop_seq(pop_seq),
+      .o_done_seq(),
+      .o_pop_seq(),
       .o_held(held),
       .o_held_taken(),
-      .o_held_queued()
+      .o_held_queued(),
+      .o_offer_free(offer_free),
+      .o_write_oldest(write_oldest),
+      .o_waiting(waiting),
+      .o_head_oldest(head_oldest),
+      .o_free_popped(free_popped)
   );
 
   // ASSERTIONS
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     a_offer_unowned :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_alloc_valid[port] |-> slot_free[i_alloc_slot[port]]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid[port] |-> offer_free[port]);
 
     a_write_progress :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_valid[port] && !i_wr_ready[port] |=> i_wr_ready[port]);
 
     a_write_oldest :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_valid[port] |-> slot_taken[i_wr_slot[port]]
-        && (slot_owner[i_wr_slot[port]] == i_alloc_stream[port])
-        && (slot_seq[i_wr_slot[port]] == done_seq[i_alloc_stream[port]])
-        && (i_wr_word[port] == slot_next_word[i_wr_slot[port]]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid[port] |-> write_oldest[port]);
   end
 
   if (NUM_PORTS == 2) begin : g_two_ports
@@ -107,21 +103,17 @@ module btn_lbuf_sva
 
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_stream
     a_head_complete :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_head_valid[stream] == (done_seq[stream] != pop_seq[stream]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_head_valid[stream] == waiting[stream]);
 
     a_head_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_head_valid[stream] |-> slot_queued[i_head_slot[stream]]
-        && (slot_owner[i_head_slot[stream]] == 1'(stream))
-        && (slot_seq[i_head_slot[stream]] == pop_seq[stream])
-        && (i_head_desc[stream] == slot_desc[i_head_slot[stream]]));
+      i_head_valid[stream] |-> head_oldest[stream]);
 
     a_held_slots :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_occupancy[stream] == held[stream]);
   end
 
   a_free_popped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> slot_popped[i_free_slot]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> free_popped);
 
 endmodule
