@@ -164,6 +164,11 @@ write ends. The properties are:
   in the cycle of the restart input, because that input follows the register
   write by one cycle. In TRX the window outputs of stream 1 must stay 0.
 
+Besides the ports, the wrapper reads the pipeline registers of the two update
+units, which its helper invariants tie to the RAM contents. A small module,
+``btn_stat_tap``, is bound into every ``btn_stat_rmw`` and packs them into one
+record per unit.
+
 The proof runs at the product parameters, because ``btn_stat`` has no size
 parameter: 2 streams of 16 entries, 13 counters of 32 bits, and 2^12 frames
 at most per window. The frame count RAM of a bank is six ``fakeregfile_64x64``
