@@ -7,11 +7,12 @@ SBY ?= sby
 # A run that exceeds FORMAL_TIMEOUT seconds is killed and fails the target.
 FORMAL_RUNS := rob_trx rob_rx2 disp_trx disp_rx2 ctab core stat lbuf_trx lbuf_rx2
 FORMAL_RUNS += statcap_trxs0 statcap_trxs1 statcap_rx2s0 statcap_rx2s1
+FORMAL_RUNS += csr_trx csr_rx2
 FORMAL_TIMEOUT ?= 600
 
 # Bounded runs in which every cover statement of the wrappers must be reached
 FORMAL_COVERS := cover_rob cover_disp cover_ctab cover_core cover_stat cover_lbuf
-FORMAL_COVERS += statcap_cover
+FORMAL_COVERS += statcap_cover csr_cover
 
 formal_file = $(word 1,$(subst _, ,$*))
 formal_task = $(word 2,$(subst _, ,$*))
