@@ -100,3 +100,22 @@ bind btn_lbuf btn_lbuf_sva #(
     .i_free_slot(i_free_slot),
     .i_occupancy(o_occupancy)
 );
+
+bind btn_csr btn_csr_sva u_csr_sva (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_psel(i_psel),
+    .i_penable(i_penable),
+    .i_pwrite(i_pwrite),
+    .i_paddr(i_paddr),
+    .i_pwdata(i_pwdata),
+    .i_pstrb(i_pstrb),
+    .i_pready(o_pready),
+    .i_prdata(o_prdata),
+    .i_pslverr(o_pslverr),
+    .i_hdr_err(i_hdr_err),
+    .i_len_err(i_len_err),
+    .i_snapshot(o_stat_snapshot),
+    .i_st_ack(i_st_ack),
+    .i_st_rdata(i_st_rdata)
+);
