@@ -14,8 +14,8 @@ Yosys reads SystemVerilog through ``read_slang`` and accepts only immediate
 assertions for proofs, so the wrappers check every property as an immediate
 assertion over their own record of the traffic. The same properties are
 written again as concurrent SVA in ``btn_top_sva``, ``btn_ctab_sva``,
-``btn_core_sva``, ``btn_stat_sva`` and ``btn_lbuf_sva``, which
-``btn_sva_bind.sv`` binds into every top-level testbench build.
+``btn_core_sva``, ``btn_stat_sva``, ``btn_lbuf_sva`` and ``btn_csr_sva``,
+which ``btn_sva_bind.sv`` binds into every top-level testbench build.
 
 Running
 -------
@@ -242,6 +242,79 @@ well. It reaches a read of a nonzero BACKPRESSURE count of the watched entry
 of stream 1 (cycle 2) and a stall in the cycle of an abort that closes a
 frame (cycle 2).
 
+Error counters and STAT reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``csr`` proves the HDR_DROP and LEN_ERR registers, the snapshot pulse and the
+wait states of every STAT read at the APB pins. The wrapper connects
+``btn_csr`` to a whole ``btn_stat``, so the acknowledge of a STAT read comes
+from the statistics unit itself. The event inputs of both units are free, and
+header and length errors may come on both streams in any cycle, together or
+not. HDR_DROP and LEN_ERR count from reset and take no part in the snapshot.
+The wrapper picks one of the four registers, a free input held after reset,
+and counts its events. The properties are:
+
+- A read of the watched register has no PSLVERR and returns the events of
+  every cycle after reset up to two cycles before its PREADY cycle, which is
+  the value of the cycle before. A read set up in the reset cycle returns 0.
+- ``o_stat_snapshot`` is high exactly in the access cycle of a STAT_SNAP
+  write of 1 with PSTRB of 0xF.
+- A STAT read has exactly two wait states. When its first access cycle is
+  less than four cycles after the access cycle of a STAT_SNAP write, it has
+  two to four. A read set up in the reset cycle counts as far from any
+  snapshot. PRDATA carries the read data of ``btn_stat``, and PSLVERR is low.
+- Every transfer other than a STAT read or a code-table access answers in
+  its first access cycle.
+
+The wrapper assumes only the rules below.
+
+===========================================  ===========================================
+Assumption                                   Reason
+===========================================  ===========================================
+PENABLE is high only in the cycle after a    APB4 master rule
+setup cycle or in an access cycle without
+PREADY, and always with PSEL
+A transfer holds PWRITE, PADDR, PWDATA and   APB4 master rule
+PSTRB until PREADY
+The code table acknowledges only while       ``btn_ctab`` answers the held request of
+``o_ct_req`` is high                         the register block and nothing else
+Reset in the first cycle only                As in every proof here
+===========================================  ===========================================
+
+The helper invariants tie the wrapper's count to the counter flop of the
+register block, and the request and acknowledge of a STAT read to the access
+phase. They bound the busy stages of the four update units by the cycles
+since the last snapshot (stage A one cycle, stage B two and stage C three),
+and the issue of a read by the waits so far. The register block runs at the
+proof size (Z = 4, two cores of two slots, two codes, 8 ROB entries), which
+changes only the ID value and the range checks. ``btn_stat`` has no size
+parameter and runs at its product size with the behavioural model of its
+RAM macro. The build changes the ID value and the source of the stream 1
+frame events, so both builds run. The proof uses k-induction with Bitwuzla
+at depth 2, and depth 1 does not close.
+
+We checked that the proof can fail. Each fault below was planted in a copy of
+``btn_csr.sv`` outside the repository. Each copy ran in bounded mode (12
+steps, Bitwuzla) as ``rx2``, once with the whole wrapper and once with the
+helper invariants removed. Every run failed, and the table gives the first
+failing step of each.
+
+================  ==========================================  ==============  ===========
+Fault             Change in the copy                          Whole wrapper   Without
+                                                                              helpers
+================  ==========================================  ==============  ===========
+Lost count        A length error is not counted in a cycle    2 (helper)      3 (read)
+                  with a header error of the same stream
+Early count       A HDR_DROP0 read includes an event of its   1 (read)        1 (read)
+                  setup cycle
+Late snapshot     The snapshot pulse comes one cycle after    1 (snapshot)    1 (snapshot)
+                  the access cycle
+Early request     The STAT request rises in the setup cycle,  1 (helper)      3 (wait)
+                  one wait state too few
+Reset request     A STAT read set up in the reset cycle       1 (helper)      3 (wait)
+                  raises its request one cycle late
+================  ==========================================  ==============  ===========
+
 Completion bound
 ~~~~~~~~~~~~~~~~
 
@@ -270,7 +343,9 @@ with Yices except in the LLR buffer proofs. Their induction step took over
 eight minutes in Yices and about ten seconds in Bitwuzla, so they use
 Bitwuzla. The event capture runs use Bitwuzla as well. They were added
 after the run below, and a later run of ``make formal`` with them took 404 s
-in all at a load average near 7.
+in all at a load average near 7. The register block runs use Bitwuzla too.
+They were added last, and their runtimes in the table are from one run of
+each target on its own at a load average near 11.
 
 Runtimes are from one run of ``make formal`` (127 s in all) on the shared
 8-core machine with a load average near 10. A run of the same proofs at a
@@ -288,6 +363,8 @@ core          btn_core      both   k-induction, Yices      6      pass    26 s
 stat          btn_stat_rmw  both   k-induction, Yices      4      pass    6 s
 lbuf_trx      btn_lbuf      TRX    k-induction, Bitwuzla   2      pass    7 s
 lbuf_rx2      btn_lbuf      RX2    k-induction, Bitwuzla   2      pass    16 s
+csr_trx       btn_csr       TRX    k-induction, Bitwuzla   2      pass    8 s
+csr_rx2       btn_csr       RX2    k-induction, Bitwuzla   2      pass    7 s
 ============  ============  =====  ======================  =====  ======  ========
 
 We checked that the statistics and buffer wrappers can fail. Each was run
@@ -301,8 +378,9 @@ fault, and each run failed:
   to both ports.
 
 Every cover statement was reached in one run of ``make formal-cover``
-(105 s in all, same machine and load). The table gives the cycle of the
-first trace that reaches each one.
+(105 s in all, same machine and load). ``csr_cover`` (RX2) was added later
+and took 15 s on its own. The table gives the cycle of the first trace that
+reaches each one.
 
 ==========  =============================================  =====
 Run         Cover                                          Cycle
@@ -326,6 +404,12 @@ cover_lbuf  RX2 write that waits for the other port        3
 cover_lbuf  Head pop of stream 1 (RX2)                     7
 cover_lbuf  Fifth take of stream 0, on a freed slot        9
 cover_lbuf  Third head pop of stream 0                     17
+csr_cover   Nonzero read of each of HDR_DROP0, HDR_DROP1,  3
+            LEN_ERR0 and LEN_ERR1
+csr_cover   STAT read set up in the reset cycle            3
+csr_cover   STAT read with two wait states less than four  5
+            cycles after a snapshot
+csr_cover   STAT read with four wait states                7
 ==========  =============================================  =====
 
 Helper invariants are assertions in the same wrappers, so they are proven
@@ -366,9 +450,11 @@ Parts left out
   width stays at 32 bits, because it is not a parameter of the unit. The
   live bank toggles at every snapshot, as in ``btn_stat``. The event capture
   of ``btn_stat`` is proven by ``statcap``.
-- ``statcap`` does not cover the HDR_DROP and LEN_ERR counters, which
-  ``btn_csr`` keeps, nor the wait states of a STAT read. The frame count RAM
-  is proven with the behavioural model of its macro.
+- ``statcap`` proves the frame count RAM with the behavioural model of its
+  macro.
+- ``csr`` leaves the code-table acknowledge free, so the wait states of the
+  code-table registers are not proven. The values of a STAT read are
+  proven by ``statcap``, and ``csr`` checks only that PRDATA carries them.
 - ``ctab`` assumes that the register block holds a code-table request until
   its acknowledge, runs one APB access at a time and rejects a shadow write
   while the stream's commit is pending. Only the VALID and BANK fields of the
@@ -412,6 +498,21 @@ rx2_z16    rates        1.70             1.52
 rx2_z16    stat_window  3.55             3.60
 rx2_z16    regs         2.35             2.31
 =========  ===========  ===============  ============
+
+``btn_csr_sva`` was added later. We ran ``regs_all``, ``stat_meet``,
+``stat_snap_edge``, ``hdr_wait``, ``len_err`` and ``hdr_err`` on ``trx_z16``
+and ``rx2_z16`` with it bound, and all twelve tests passed with no twin
+firing. The whole passing lists of both builds at Z = 16, scheduling tests
+included, then ran on the same binaries, and all 109 tests passed (57 on
+``trx_z16`` and 52 on ``rx2_z16``).
+
+The register block twins were also run on ``trx_z16`` builds of two copies of
+``btn_csr`` outside the repository, each with one fault of the proof table,
+with ``+verilator+error+limit`` raised so that a run goes on after its first
+failed assertion. With the STAT request raised in the setup cycle,
+``a_stat_waits_min`` fired 250 times in ``regs_all``. With the snapshot pulse
+one cycle late, ``a_snapshot_cycle`` fired 4 times in ``regs_all`` and 40
+times in ``stat_snap_edge``, where ``a_stat_waits_max`` fired once as well.
 
 The known failures ``stat_stall`` and ``stat_mixed`` still report the same
 kind of counter errors on both builds, and neither statistics twin fires in
@@ -463,4 +564,16 @@ a_head_order          btn_lbuf        A head is the oldest complete frame of
 a_held_slots          btn_lbuf        The occupancy of each stream equals the
                                       slots its frames hold
 a_free_popped         btn_lbuf        Only a popped slot is freed
+a_error_count         btn_csr         A read of HDR_DROP or LEN_ERR returns
+                                      the events up to two cycles before its
+                                      PREADY cycle
+a_snapshot_cycle      btn_csr         The snapshot pulse comes exactly in the
+                                      access cycle of a STAT_SNAP write of 1
+a_stat_waits_min      btn_csr         A STAT read has at least two wait states
+a_stat_waits_max      btn_csr         A STAT read has at most two wait states,
+                                      or four right after a snapshot
+a_stat_data           btn_csr         A STAT read returns the data of the
+                                      statistics acknowledge
+a_local_no_wait       btn_csr         A transfer other than a STAT read or a
+                                      code-table access has no wait state
 ====================  ==============  =========================================
