@@ -372,7 +372,7 @@ module btn_csr_formal
 
   always_comb begin
     if (i_rst_n) begin
-      // a read of the watched register returns every event up to the cycle before its PREADY cycle
+      // a read of the watched register returns its count of the cycle before the PREADY cycle
       if (done && !i_pwrite && (i_paddr == watch_addr)) begin
         assert (!pslverr);
         assert (prdata == count_read_r);
