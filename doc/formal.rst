@@ -345,7 +345,9 @@ Bitwuzla. The event capture runs use Bitwuzla as well. They were added
 after the run below, and a later run of ``make formal`` with them took 404 s
 in all at a load average near 7. The register block runs use Bitwuzla too.
 They were added last, and their runtimes in the table are from one run of
-each target on its own at a load average near 11.
+each target on its own at a load average near 11. A later run of ``make
+formal`` with all 15 proofs took 463 s in all at a load average near 12, of
+which the register block runs took 6 s and 7 s.
 
 Runtimes are from one run of ``make formal`` (127 s in all) on the shared
 8-core machine with a load average near 10. A run of the same proofs at a
