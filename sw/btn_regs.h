@@ -140,6 +140,7 @@
 /* GOV_STS: current limit per stream */
 #define BTN_GOV_STS_SHIFT(s)      (8u * (s))
 #define BTN_GOV_STS_FIELD_MASK    0xFu
+#define BTN_GOV_STS_RESET         0x00000808u
 
 /* DISP_WEIGHT and the RSV_* reserves, one byte lane per stream */
 #define BTN_STREAM_FIELD_SHIFT(s) (8u * (s))
