@@ -461,9 +461,7 @@ Register map
 APB4 with 32-bit data and 16-bit byte addresses. A write needs PSTRB = 0xF.
 The code-table registers (CT_WSEL, COMMIT, COMMIT_STS, CODE, MCS_ACTIVE and
 CT_DATA) and the STAT counters may add wait states, and the others answer
-with none. PPROT is
-ignored. Reserved bits read 0
-and must be written 0.
+with none. PPROT is ignored. Reserved bits read 0 and must be written 0.
 
 =========  ==============  ======  ==========================================
 Address    Register        Access  Function
@@ -497,93 +495,127 @@ Address    Register        Access  Function
 0x0068     WIN_CFG         RW      Window length of the mean iteration count
 0x006C     WIN_MEAN0       RO      Windowed mean iterations, stream 0
 0x0070     WIN_MEAN1       RO      Same, stream 1
-0x1000     STAT            RO      Counters, stream s entry e counter k at
-                                   0x1000 + 1024s + 64e + 4k (k 0 to 12)
-0x0200     CODE[n]         RW      Code n of the open bank, 16 bytes each
-0x0400     MCS_SHADOW      RW      Shadow maps, stream s entry e at
-                                   0x0400 + 64s + 4e
-0x0500     MCS_ACTIVE      RO      Active maps, same layout from 0x0500
-0x8000     CT_DATA         RW      Shifts of the open bank, code n row r
-                                   column c at 0x8000 + 4096n + 256r + 4c
+0x0200     CODE[n]         RW      Code n of the open bank
+0x0400     MCS_SHADOW      RW      Shadow MCS maps
+0x0500     MCS_ACTIVE      RO      Active MCS maps
+0x1000     STAT            RO      Statistics counters
+0x8000     CT_DATA         RW      Shifts of the open bank
 =========  ==============  ======  ==========================================
 
-Fields:
+The last five registers are arrays. The address of an element is the base
+address above plus the stride of each index times that index:
 
-==============  =======  ======  ============================================
-Register        Bits     Reset   Field
-==============  =======  ======  ============================================
-ID              7:0      0xB7    Identification
-ID              11:8     build   0 for TRX, 1 for RX2
-ID              19:12    Z       Lifting size
-ID              27:20    cores   NUM_CORES
-ID              31:28    slots   SLOTS
-CTRL            0        0       ET_EN, early termination for frames
-                                 accepted from now on
-CT_WSEL         1:0      2       0 or 1 opens that bank, 2 closes the open
-                                 bank, reads the open bank or 2
-COMMIT          1:0      0       Write 1 to request a commit of stream s,
-                                 reads the pending bits
-COMMIT_STS      1:0      0       Commit pending per stream
-COMMIT_STS      5:4      0       Bank open
-COMMIT_STS      9:8      0       Bank active
-COMMIT_STS      13:12    0       Bank referenced by a frame in flight
-ING_ABORT       1:0      0       Write 1 to abort stream s, reads 0
-IRQ_STATUS      0, 1     0       HDR_ERR of stream 0, 1
-IRQ_STATUS      2, 3     0       LEN_ERR of stream 0, 1
-IRQ_STATUS      4, 5     0       COMMIT landed for stream 0, 1
-IRQ_STATUS      6, 7     0       WIN, a mean window of stream 0, 1 completed
-IRQ_ENABLE      7:0      0       Enable per cause
-HDR_DROP0/1     31:0     0       Counts, wrap at 2^32
-LEN_ERR0/1      31:0     0       Counts, wrap at 2^32
-CORE_PARK       N-1:0    0       Bit c stops new dispatches to core c
-CORE_STS        7:0      0       Core parked (park bit set, no frame held)
-CORE_STS        23:16    0       Core busy (holds at least one frame)
-LBUF_OCC        4:0      0       Slots held by stream 0
-LBUF_OCC        12:8     0       Slots held by stream 1
-LBUF_OCC        20:16    0       Peak of all slots held since reset
-ROB_OCC         7:0      0       Entries in use
-ROB_OCC         23:16    0       Peak since reset
-GOV_THR0/1      4:0      9       T_0, threshold of step 0 (0 to 16)
-GOV_THR0/1      12:8     11      T_1
-GOV_THR0/1      20:16    13      T_2
-GOV_THR0/1      28:24    15      T_3
-GOV_LIM0/1      3:0      6       L_0, limit of step 0 (0 to 8)
-GOV_LIM0/1      7:4      4       L_1
-GOV_LIM0/1      11:8     3       L_2
-GOV_LIM0/1      15:12    2       L_3
-GOV_LIM0/1      19:16    2       HYST, hysteresis H in slots
-GOV_STS         3:0      8       Limit of stream 0
-GOV_STS         11:8     8       Limit of stream 1
-DISP_WEIGHT     3:0      1       W_0 (1 to 15)
-DISP_WEIGHT     11:8     1       W_1 (1 to 15)
-RSV_LBUF        4:0      4       Buffer slot reserve of stream 0 (0 to 8)
-RSV_LBUF        12:8     4       Same, stream 1
-RSV_CORE        5:0      8       Core slot reserve of stream 0 (0 to
-                                 NUM_CORES x SLOTS / 2)
-RSV_CORE        13:8     8       Same, stream 1
-RSV_ROB         6:0      16      Entry reserve of stream 0 (0 to
-                                 ROB_DEPTH / 2)
-RSV_ROB         14:8     16      Same, stream 1
-STAT_SNAP       0        0       Write 1 to take a snapshot, reads 0
-WIN_CFG         3:0      6       LOG2N of stream 0 (0 to 12)
-WIN_CFG         11:8     6       LOG2N of stream 1 (0 to 12)
-WIN_MEAN0/1     11:0     0       MEAN of the last completed window
-WIN_MEAN0/1     31:16    0       WINDOWS completed, wraps at 2^16
-STAT            31:0     0       Count of the last completed interval
-CODE[n] +0      3:0      0       ROWS, row count M (4 to 10)
-CODE[n] +0      5:4      0       OFFSET, min-sum offset
-CODE[n] +0      31       0       VALID, read only (a write ignores it)
-CODE[n] +4      31:0     0       Layer order, layers 0 to 7 (4 bits each,
-                                 layer 0 in bits 3:0)
-CODE[n] +8      7:0      0       Layer order, layers 8 and 9
-MCS_*           0        0       VALID
-MCS_*           1        0       BANK
-MCS_*           4:2      0       CODE
-MCS_*           5        0       PUNCT
-MCS_*           9:6      0       MAX_ITER (1 to 8)
-MCS_*           20:10    0       SHORTEN, S in bits
-CT_DATA         6:0      --      Shift, or 0x7F for no block
-==============  =======  ======  ============================================
+==============  =========  ======  =========
+Register        Index      Stride  Count
+==============  =========  ======  =========
+CODE[n]         code n     16      NUM_CODES
+MCS_SHADOW      stream s   64      2
+MCS_SHADOW      entry e    4       16
+MCS_ACTIVE      stream s   64      2
+MCS_ACTIVE      entry e    4       16
+STAT            stream s   1024    2
+STAT            entry e    64      16
+STAT            counter k  4       13
+CT_DATA         code n     4096    NUM_CODES
+CT_DATA         row r      256     10
+CT_DATA         column c   4       40
+==============  =========  ======  =========
+
+A code takes three words, CODE[n] +0, +4 and +8. Every field of a register is
+listed below with its reset value. In a field with one bit per stream or
+core, bit s belongs to stream s and bit c to core c. The reset of ID is the
+build (0 for TRX, 1 for RX2) and the parameters of the top.
+
+==============  =======  ==========  =====  =================================
+Register        Bits     Field       Reset  Meaning
+==============  =======  ==========  =====  =================================
+ID              7:0      MAGIC       0xB7   Identification
+ID              11:8     BUILD       build  0 for TRX, 1 for RX2
+ID              19:12    Z           Z      Lifting size
+ID              27:20    CORES       cores  NUM_CORES
+ID              31:28    SLOTS       slots  SLOTS
+CTRL            0        ET_EN       0      Early termination for frames
+                                            accepted from now on
+CT_WSEL         1:0      BANK        2      0 or 1 opens that bank, 2
+                                            closes the open bank, reads the
+                                            open bank or 2
+COMMIT          1:0      STREAM      0      Write 1 to request a commit,
+                                            reads the pending bits
+COMMIT_STS      1:0      PENDING     0      Commit pending per stream
+COMMIT_STS      5:4      OPEN        0      Bank open
+COMMIT_STS      9:8      ACTIVE      0      Bank active
+COMMIT_STS      13:12    REFERENCED  0      Bank referenced by a frame in
+                                            flight
+ING_ABORT       1:0      STREAM      0      Write 1 to abort, reads 0
+IRQ_STATUS      1:0      HDR_ERR     0      Bad header per stream
+IRQ_STATUS      3:2      LEN_ERR     0      Length error per stream
+IRQ_STATUS      5:4      COMMIT      0      Commit landed per stream
+IRQ_STATUS      7:6      WIN         0      Mean window completed per
+                                            stream
+IRQ_ENABLE      7:0      ENABLE      0      Enable per cause, bits as in
+                                            IRQ_STATUS
+HDR_DROP0/1     31:0     COUNT       0      Wraps at 2^32
+LEN_ERR0/1      31:0     COUNT       0      Wraps at 2^32
+CORE_PARK       N-1:0    PARK        0      Stops new dispatches to the
+                                            core (N = NUM_CORES)
+CORE_STS        7:0      PARKED      0      Park bit set and no frame held
+CORE_STS        23:16    BUSY        0      Holds at least one frame
+LBUF_OCC        4:0      STREAM0     0      Slots held by stream 0
+LBUF_OCC        12:8     STREAM1     0      Slots held by stream 1
+LBUF_OCC        20:16    PEAK        0      Peak of all slots held since
+                                            reset
+ROB_OCC         7:0      USED        0      Entries in use
+ROB_OCC         23:16    PEAK        0      Peak since reset
+GOV_THR0/1      4:0      T_0         9      Threshold of step 0 (0 to 16)
+GOV_THR0/1      12:8     T_1         11     Threshold of step 1
+GOV_THR0/1      20:16    T_2         13     Threshold of step 2
+GOV_THR0/1      28:24    T_3         15     Threshold of step 3
+GOV_LIM0/1      3:0      L_0         6      Limit of step 0 (0 to 8)
+GOV_LIM0/1      7:4      L_1         4      Limit of step 1
+GOV_LIM0/1      11:8     L_2         3      Limit of step 2
+GOV_LIM0/1      15:12    L_3         2      Limit of step 3
+GOV_LIM0/1      19:16    HYST        2      Hysteresis H in slots
+GOV_STS         3:0      LIMIT0      8      Limit of stream 0
+GOV_STS         11:8     LIMIT1      8      Limit of stream 1
+DISP_WEIGHT     3:0      W_0         1      Weight of stream 0 (1 to 15)
+DISP_WEIGHT     11:8     W_1         1      Weight of stream 1 (1 to 15)
+RSV_LBUF        4:0      STREAM0     4      Buffer slot reserve of stream 0
+                                            (0 to 8)
+RSV_LBUF        12:8     STREAM1     4      Same, stream 1
+RSV_CORE        5:0      STREAM0     8      Core slot reserve of stream 0
+                                            (0 to NUM_CORES x SLOTS / 2)
+RSV_CORE        13:8     STREAM1     8      Same, stream 1
+RSV_ROB         6:0      STREAM0     16     Entry reserve of stream 0 (0
+                                            to ROB_DEPTH / 2)
+RSV_ROB         14:8     STREAM1     16     Same, stream 1
+STAT_SNAP       0        TAKE        0      Write 1 to take a snapshot,
+                                            reads 0
+WIN_CFG         3:0      LOG2N0      6      LOG2N of stream 0 (0 to 12)
+WIN_CFG         11:8     LOG2N1      6      LOG2N of stream 1 (0 to 12)
+WIN_MEAN0/1     11:0     MEAN        0      Mean of the last completed
+                                            window
+WIN_MEAN0/1     31:16    WINDOWS     0      Windows completed, wraps at
+                                            2^16
+STAT            31:0     COUNT       0      Count of the last completed
+                                            interval
+CODE[n] +0      3:0      ROWS        0      Row count M (4 to 10)
+CODE[n] +0      5:4      OFFSET      0      Min-sum offset
+CODE[n] +0      31       VALID       0      Read only, a write ignores it
+CODE[n] +4      31:0     ORDER_LO    0      Layers 0 to 7, 4 bits each,
+                                            layer 0 in bits 3:0
+CODE[n] +8      7:0      ORDER_HI    0      Layers 8 and 9
+MCS_*           0        VALID       0      Entry valid
+MCS_*           1        BANK        0      Code-table bank
+MCS_*           4:2      CODE        0      Code in the bank
+MCS_*           5        PUNCT       0      Puncturing
+MCS_*           9:6      MAX_ITER    0      Iteration cap (1 to 8)
+MCS_*           20:10    SHORTEN     0      S in bits
+CT_DATA         6:0      SHIFT       --     Shift, or 0x7F for no block
+==============  =======  ==========  =====  =================================
+
+MCS_* stands for both MCS_SHADOW and MCS_ACTIVE, and a register name ending
+in 0/1 for the registers of both streams. CT_DATA has no reset value, because
+the code-table RAM is not reset.
 
 The interrupt output is high while any bit of IRQ_STATUS and IRQ_ENABLE is
 set in both.
