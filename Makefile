@@ -126,7 +126,7 @@ endif
 .PHONY: model-test
 model-test:
 	PYTHONPATH=dv/model $(PYTHON) -m pytest -q -o cache_dir=$(abspath $(BUILD_DIR))/pytest \
-	  dv/model/tests
+	  dv/model/tests dv/tests/test_regmap.py
 
 # COVERAGE
 # Each run of make test is listed with its data file and its simulator, so a
