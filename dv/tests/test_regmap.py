@@ -143,8 +143,10 @@ class Doc:
         # FIELDS
         rows, numbers = find_table(tables, ["Register", "Bits", "Field", "Reset", "Meaning"])
         self.fields = []
-        for (register, bits, name, reset, _), number in zip(rows, numbers):
-            self.fields.append(self.check(number, lambda: self.field(register, bits, name, reset)))
+        for (register, bits, name, reset, meaning), number in zip(rows, numbers):
+            field = self.check(number, lambda: self.field(register, bits, name, reset))
+            field["range"] = self.check(number, lambda: self.value_range(meaning))
+            self.fields.append(field)
 
     @staticmethod
     def check(number, parse):
@@ -189,6 +191,16 @@ class Doc:
                 raise ParseError(f"reset {reset} does not fit {bits}")
         return {"row": register, "name": name, "targets": targets, "lsb": lsb,
                 "width": msb - lsb + 1, "reset": value}
+
+    def value_range(self, meaning):
+        """Legal values given as (low to high) in the meaning, None where there are none."""
+        match = re.search(r"\((\d+) to ([^)]+)\)", meaning)
+        if not match:
+            return None
+        high = match[2].replace(" x ", " * ").replace(" / ", " // ")
+        if not re.fullmatch(r"[\w */]+", high):
+            raise ParseError(f"range {match[0]!r} not understood")
+        return int(match[1]), eval(high, {"__builtins__": {}}, dict(self.parameters))
 
     def register_fields(self, register, offset=0):
         return [f for f in self.fields if (register, offset) in f["targets"]]
@@ -415,20 +427,27 @@ HEADER_PACKAGE_VALUES = {
     "BTN_GOV_STS_RESET": "MAX_ITER | MAX_ITER << 8",
 }
 
-# Limits in the header against the ranges of the document
+# Lowest and highest legal value in the header, by field row of the document
 HEADER_LIMITS = {
-    "BTN_GOV_THR_MAX": 16,
-    "BTN_DISP_WEIGHT_MIN": 1,
-    "BTN_RSV_LBUF_MAX": 8,
-    "BTN_RSV_CORE_MAX(8, 4)": 16,
-    "BTN_RSV_ROB_MAX(72)": 36,
+    ("GOV_THR0/1", "T_0"): ("0", "BTN_GOV_THR_MAX"),
+    ("GOV_LIM0/1", "L_0"): ("0", "BTN_GOV_LIM_MAX"),
+    ("DISP_WEIGHT", "W_0"): ("BTN_DISP_WEIGHT_MIN", "BTN_DISP_WEIGHT_MASK"),
+    ("DISP_WEIGHT", "W_1"): ("BTN_DISP_WEIGHT_MIN", "BTN_DISP_WEIGHT_MASK"),
+    ("RSV_LBUF", "STREAM0"): ("0", "BTN_RSV_LBUF_MAX"),
+    ("RSV_CORE", "STREAM0"): ("0", f"BTN_RSV_CORE_MAX({NUM_CORES}, 4)"),
+    ("RSV_ROB", "STREAM0"): ("0", "BTN_RSV_ROB_MAX(72)"),
+    ("WIN_CFG", "LOG2N0"): ("0", "BTN_WIN_LOG2N_MAX"),
+    ("WIN_CFG", "LOG2N1"): ("0", "BTN_WIN_LOG2N_MAX"),
+    ("CODE[n] +0", "ROWS"): ("BTN_MIN_ROWS", "BTN_MAX_ROWS"),
+    ("MCS_*", "MAX_ITER"): ("1", "BTN_MAX_ITER"),
 }
 
 
 def header_expressions():
     doc_data = doc()
     expressions = [e for e in HEADER_FIELDS.values() if e] + list(HEADER_RESETS.values())
-    expressions += list(HEADER_PACKAGE_VALUES) + list(HEADER_LIMITS)
+    expressions += list(HEADER_PACKAGE_VALUES)
+    expressions += [limit for limits in HEADER_LIMITS.values() for limit in limits]
     for register in doc_data.registers:
         expressions.append(header_address(register))
     for name, (function, base) in HEADER_ARRAYS.items():
@@ -858,8 +877,15 @@ def test_header_statistics_and_sizes(header):
         list(range(header["BTN_STAT_COUNTERS"] - 8, header["BTN_STAT_COUNTERS"]))
     table = {word: count for word, _, count in data.arrays["CT_DATA"]}
     assert (table["row"], table["column"]) == (header["BTN_MAX_ROWS"], header["BTN_NUM_COLS"])
-    for expression, value in HEADER_LIMITS.items():
-        assert header[expression] == value, expression
+
+
+def test_header_limits(header):
+    rows = {(f["row"], f["name"]): f for f in doc().fields}
+    assert {key for key, field in rows.items() if field["range"]} == set(HEADER_LIMITS)
+    for key, (low, high) in HEADER_LIMITS.items():
+        field = rows[key]
+        assert (header[low], header[high]) == field["range"], key
+        assert field["range"][1] < 1 << field["width"], f"{key}: range exceeds the field"
 
 
 def test_header_defines_nothing_unchecked():
