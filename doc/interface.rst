@@ -523,8 +523,8 @@ CT_DATA         column c   4       40
 
 A code takes three words, CODE[n] +0, +4 and +8. Every field of a register is
 listed below with its reset value. In a field with one bit per stream or
-core, bit s belongs to stream s and bit c to core c. The reset of ID is the
-build (0 for TRX, 1 for RX2) and the parameters of the top.
+core, bit s belongs to stream s and bit c to core c. ID reads the build and
+the parameters of the top.
 
 ==============  =======  ==========  =====  =================================
 Register        Bits     Field       Reset  Meaning
