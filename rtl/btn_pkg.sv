@@ -227,14 +227,25 @@ package btn_pkg;
   localparam logic [15:0] REG_WIN_CFG = 16'h0068;
   localparam logic [15:0] REG_WIN_MEAN0 = 16'h006C;
   localparam logic [15:0] REG_WIN_MEAN1 = 16'h0070;
-  localparam logic [15:0] REG_STAT_BASE = 16'h1000;  // + stream * 1024 + entry * 64 + counter * 4
-  localparam logic [15:0] REG_CODE_BASE = 16'h0200;  // + code * 16
+  localparam logic [15:0] REG_STAT_BASE = 16'h1000;
+  localparam logic [15:0] REG_CODE_BASE = 16'h0200;
   localparam logic [15:0] REG_CODE_CFG = 16'h0000;  // offsets in a code's block
   localparam logic [15:0] REG_CODE_ORDER_LO = 16'h0004;
   localparam logic [15:0] REG_CODE_ORDER_HI = 16'h0008;
-  localparam logic [15:0] REG_MCS_SHADOW_BASE = 16'h0400;  // + stream * 64 + entry * 4
-  localparam logic [15:0] REG_MCS_ACTIVE_BASE = 16'h0500;  // + stream * 64 + entry * 4
-  localparam logic [15:0] REG_CT_DATA_BASE = 16'h8000;  // + code * 4096 + row * 256 + col * 4
+  localparam logic [15:0] REG_MCS_SHADOW_BASE = 16'h0400;
+  localparam logic [15:0] REG_MCS_ACTIVE_BASE = 16'h0500;
+  localparam logic [15:0] REG_CT_DATA_BASE = 16'h8000;
+
+  // Array strides in bytes
+  localparam int REG_CODE_STRIDE = 16;
+  localparam int REG_MCS_STREAM_STRIDE = 64;  // MCS_SHADOW and MCS_ACTIVE
+  localparam int REG_MCS_ENTRY_STRIDE = 4;
+  localparam int REG_STAT_STREAM_STRIDE = 1024;
+  localparam int REG_STAT_ENTRY_STRIDE = 64;
+  localparam int REG_STAT_COUNTER_STRIDE = 4;
+  localparam int REG_CT_DATA_CODE_STRIDE = 4096;
+  localparam int REG_CT_DATA_ROW_STRIDE = 256;
+  localparam int REG_CT_DATA_COL_STRIDE = 4;
 
   // CT_WSEL values
   localparam logic [1:0] WSEL_BANK0 = 2'd0;
@@ -253,5 +264,31 @@ package btn_pkg;
   localparam int IRQ_W = 8;
 
   localparam logic [7:0] ID_MAGIC = 8'hB7;
+
+  // Register fields
+  localparam int BYTE_LANE_W = 8;  // per-stream and status fields
+  localparam int ID_MAGIC_LSB = 0;
+  localparam int ID_BUILD_LSB = 8;
+  localparam int ID_BUILD_W = 4;
+  localparam int ID_Z_LSB = 12;
+  localparam int ID_Z_W = 8;
+  localparam int ID_CORES_LSB = 20;
+  localparam int ID_CORES_W = 8;
+  localparam int ID_SLOTS_LSB = 28;
+  localparam int ID_SLOTS_W = 4;
+  localparam int CTRL_ET_EN_BIT = 0;
+  localparam int ERROR_COUNT_W = 32;  // HDR_DROP and LEN_ERR
+  localparam int CORE_PARK_LSB = 0;  // one bit per core, up to a byte lane
+  localparam int CORE_STS_PARKED_LSB = 0;
+  localparam int CORE_STS_BUSY_LSB = 16;
+  localparam int LBUF_OCC_PEAK_LSB = 16;
+  localparam int ROB_OCC_USED_LSB = 0;
+  localparam int ROB_OCC_PEAK_LSB = 16;
+  localparam int GOV_LIM_LANE_W = 4;
+  localparam int GOV_LIM_HYST_LSB = 16;
+  localparam int STAT_SNAP_TAKE_BIT = 0;
+  localparam int WIN_MEAN_LSB = 0;
+  localparam int WIN_MEAN_WINDOWS_LSB = 16;
+  localparam int CODE_CFG_VALID_BIT = 31;
 
 endpackage
