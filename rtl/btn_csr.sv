@@ -76,12 +76,7 @@ module btn_csr
     input  logic [        STAT_W-1:0]                  i_st_rdata
 );
 
-  localparam int COUNT_W = 32;
-  localparam int FIELD_W = 8;  // status fields sit on byte lanes
-  localparam int NIBBLE_W = 4;
   localparam int MCS_W = $bits(mcs_entry_t);
-  localparam int MCS_STREAM_BIT = 6;
-  localparam int MCS_ENTRY_LSB = 2;
   localparam int SHORTEN_ALIGN_W = 3;  // SHORTEN is a multiple of 8
   localparam int MAX_SHORTEN = max_shorten(Z);
   localparam int MAX_THRESHOLD = BUF_SLOTS;
@@ -89,28 +84,23 @@ module btn_csr
   localparam int MAX_RSV_CORE = NUM_CORES * SLOTS / 2;
   localparam int MAX_RSV_ROB = ROB_DEPTH / 2;
 
-  // Register fields
-  localparam int ID_BUILD_LSB = 8;
-  localparam int ID_Z_LSB = 12;
-  localparam int ID_CORES_LSB = 20;
-  localparam int ID_SLOTS_LSB = 28;
-  localparam int CORE_STS_BUSY_LSB = 16;
-  localparam int GOV_HYST_LSB = 16;
-  localparam int WIN_COUNT_LSB = 16;
+  // Address fields
   localparam int PAIR_STREAM_BIT = 2;  // GOV_THR and GOV_LIM pairs
   localparam int WIN_MEAN_STREAM_BIT = 4;
-  localparam int STAT_STREAM_BIT = 10;
-  localparam int STAT_ENTRY_LSB = 6;
-  localparam int STAT_COUNTER_LSB = 2;
+  localparam int MCS_STREAM_BIT = $clog2(REG_MCS_STREAM_STRIDE);
+  localparam int MCS_ENTRY_LSB = $clog2(REG_MCS_ENTRY_STRIDE);
+  localparam int STAT_STREAM_BIT = $clog2(REG_STAT_STREAM_STRIDE);
+  localparam int STAT_ENTRY_LSB = $clog2(REG_STAT_ENTRY_STRIDE);
+  localparam int STAT_COUNTER_LSB = $clog2(REG_STAT_COUNTER_STRIDE);
   localparam logic [31:0] ID_VALUE = (32'(SLOTS) << ID_SLOTS_LSB)
                                    | (32'(NUM_CORES) << ID_CORES_LSB)
                                    | (32'(Z) << ID_Z_LSB)
                                    | (32'(BUILD) << ID_BUILD_LSB)
-                                   | 32'(ID_MAGIC);
-  localparam logic [31:0] CTRL_WRITABLE = 32'h0000_0001;
+                                   | (32'(ID_MAGIC) << ID_MAGIC_LSB);
+  localparam logic [31:0] CTRL_WRITABLE = 32'd1 << CTRL_ET_EN_BIT;
   localparam logic [31:0] STREAM_WRITABLE = (32'd1 << NUM_STREAMS) - 32'd1;
   localparam logic [31:0] IRQ_WRITABLE = (32'd1 << IRQ_W) - 32'd1;
-  localparam logic [31:0] PARK_WRITABLE = (32'd1 << NUM_CORES) - 32'd1;
+  localparam logic [31:0] PARK_WRITABLE = ((32'd1 << NUM_CORES) - 32'd1) << CORE_PARK_LSB;
   localparam logic [31:0] MCS_WRITABLE = (32'd1 << MCS_W) - 32'd1;
   localparam logic [31:0] THR_WRITABLE = 32'h1F1F_1F1F;
   localparam logic [31:0] LIM_WRITABLE = 32'h000F_FFFF;
@@ -118,7 +108,7 @@ module btn_csr
   localparam logic [31:0] RSV_LBUF_WRITABLE = 32'h0000_1F1F;
   localparam logic [31:0] RSV_CORE_WRITABLE = 32'h0000_3F3F;
   localparam logic [31:0] RSV_ROB_WRITABLE = 32'h0000_7F7F;
-  localparam logic [31:0] SNAP_WRITABLE = 32'h0000_0001;
+  localparam logic [31:0] SNAP_WRITABLE = 32'd1 << STAT_SNAP_TAKE_BIT;
   localparam logic [31:0] WIN_CFG_WRITABLE = 32'h0000_0F0F;
 
   // Address windows
@@ -223,27 +213,27 @@ module btn_csr
   always_comb begin
     range_err = 1'b0;
     for (int step = 0; step < GOV_STEPS; step++) begin
-      if (sel_gov_thr && (32'(i_pwdata[FIELD_W*step+:BUF_OCC_W]) > MAX_THRESHOLD)) begin
+      if (sel_gov_thr && (32'(i_pwdata[BYTE_LANE_W*step+:BUF_OCC_W]) > MAX_THRESHOLD)) begin
         range_err = 1'b1;
       end
-      if (sel_gov_lim && (32'(i_pwdata[NIBBLE_W*step+:ITER_W]) > MAX_ITER)) begin
+      if (sel_gov_lim && (32'(i_pwdata[GOV_LIM_LANE_W*step+:ITER_W]) > MAX_ITER)) begin
         range_err = 1'b1;
       end
     end
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (sel_weight && (i_pwdata[FIELD_W*s+:WEIGHT_W] == '0)) begin
+      if (sel_weight && (i_pwdata[BYTE_LANE_W*s+:WEIGHT_W] == '0)) begin
         range_err = 1'b1;
       end
-      if (sel_rsv_lbuf && (32'(i_pwdata[FIELD_W*s+:BUF_OCC_W]) > MAX_RSV_LBUF)) begin
+      if (sel_rsv_lbuf && (32'(i_pwdata[BYTE_LANE_W*s+:BUF_OCC_W]) > MAX_RSV_LBUF)) begin
         range_err = 1'b1;
       end
-      if (sel_rsv_core && (32'(i_pwdata[FIELD_W*s+:RSV_CORE_W]) > MAX_RSV_CORE)) begin
+      if (sel_rsv_core && (32'(i_pwdata[BYTE_LANE_W*s+:RSV_CORE_W]) > MAX_RSV_CORE)) begin
         range_err = 1'b1;
       end
-      if (sel_rsv_rob && (32'(i_pwdata[FIELD_W*s+:RSV_ROB_W]) > MAX_RSV_ROB)) begin
+      if (sel_rsv_rob && (32'(i_pwdata[BYTE_LANE_W*s+:RSV_ROB_W]) > MAX_RSV_ROB)) begin
         range_err = 1'b1;
       end
-      if (sel_win_cfg && (32'(i_pwdata[FIELD_W*s+:WIN_LOG2_W]) > WIN_LOG2_MAX)) begin
+      if (sel_win_cfg && (32'(i_pwdata[BYTE_LANE_W*s+:WIN_LOG2_W]) > WIN_LOG2_MAX)) begin
         range_err = 1'b1;
       end
     end
@@ -272,16 +262,16 @@ module btn_csr
   assign st_forward = mapped && sel_stat && !local_err;
 
   // REGISTERS
-  logic                                        ctrl_et_r;
-  logic      [      IRQ_W-1:0]                 irq_status_r;
-  logic      [      IRQ_W-1:0]                 irq_enable_r;
-  logic      [NUM_STREAMS-1:0][   COUNT_W-1:0] hdr_drop_r;
-  logic      [NUM_STREAMS-1:0][   COUNT_W-1:0] len_err_r;
-  logic      [  NUM_CORES-1:0]                 park_r;
-  mcs_map_t  [NUM_STREAMS-1:0]                 shadow_r;
-  gov_cfg_t  [NUM_STREAMS-1:0]                 gov_cfg_r;
-  disp_cfg_t                                   disp_cfg_r;
-  logic      [NUM_STREAMS-1:0][WIN_LOG2_W-1:0] win_log2n_r;
+  logic                                           ctrl_et_r;
+  logic      [      IRQ_W-1:0]                    irq_status_r;
+  logic      [      IRQ_W-1:0]                    irq_enable_r;
+  logic      [NUM_STREAMS-1:0][ERROR_COUNT_W-1:0] hdr_drop_r;
+  logic      [NUM_STREAMS-1:0][ERROR_COUNT_W-1:0] len_err_r;
+  logic      [  NUM_CORES-1:0]                    park_r;
+  mcs_map_t  [NUM_STREAMS-1:0]                    shadow_r;
+  gov_cfg_t  [NUM_STREAMS-1:0]                    gov_cfg_r;
+  disp_cfg_t                                      disp_cfg_r;
+  logic      [NUM_STREAMS-1:0][   WIN_LOG2_W-1:0] win_log2n_r;
 
   // READ DATA
   // Reads of the local registers, by address, for the setup cycle and for a
@@ -290,71 +280,71 @@ module btn_csr
     logic [31:0] value = '0;
     case (addr)
       REG_ID:         value = ID_VALUE;
-      REG_CTRL:       value = 32'(ctrl_et_r);
+      REG_CTRL:       value[CTRL_ET_EN_BIT] = ctrl_et_r;
       REG_IRQ_STATUS: value = 32'(irq_status_r);
       REG_IRQ_ENABLE: value = 32'(irq_enable_r);
       REG_HDR_DROP0:  value = hdr_drop_r[0];
       REG_HDR_DROP1:  value = hdr_drop_r[1];
       REG_LEN_ERR0:   value = len_err_r[0];
       REG_LEN_ERR1:   value = len_err_r[1];
-      REG_CORE_PARK:  value = 32'(park_r);
+      REG_CORE_PARK:  value[CORE_PARK_LSB+:NUM_CORES] = park_r;
       REG_CORE_STS: begin
-        value[0+:NUM_CORES] = park_r & ~i_core_busy;
-        value[CORE_STS_BUSY_LSB+:NUM_CORES] = i_core_busy;
+        value[CORE_STS_PARKED_LSB+:NUM_CORES] = park_r & ~i_core_busy;
+        value[CORE_STS_BUSY_LSB+:NUM_CORES]   = i_core_busy;
       end
       REG_LBUF_OCC: begin
         value[0+:LBUF_OCC_W] = i_lbuf_occupancy[0];
-        value[FIELD_W+:LBUF_OCC_W] = i_lbuf_occupancy[1];
-        value[2*FIELD_W+:LBUF_OCC_W] = i_lbuf_peak;
+        value[BYTE_LANE_W+:LBUF_OCC_W] = i_lbuf_occupancy[1];
+        value[LBUF_OCC_PEAK_LSB+:LBUF_OCC_W] = i_lbuf_peak;
       end
       REG_ROB_OCC: begin
-        value[0+:ROB_OCC_W] = i_rob_occupancy;
-        value[2*FIELD_W+:ROB_OCC_W] = i_rob_peak;
+        value[ROB_OCC_USED_LSB+:ROB_OCC_W] = i_rob_occupancy;
+        value[ROB_OCC_PEAK_LSB+:ROB_OCC_W] = i_rob_peak;
       end
       REG_GOV_THR0, REG_GOV_THR1: begin
         for (int step = 0; step < GOV_STEPS; step++) begin
-          value[FIELD_W*step+:BUF_OCC_W] = gov_cfg_r[addr[PAIR_STREAM_BIT]].threshold[step];
+          value[BYTE_LANE_W*step+:BUF_OCC_W] = gov_cfg_r[addr[PAIR_STREAM_BIT]].threshold[step];
         end
       end
       REG_GOV_LIM0, REG_GOV_LIM1: begin
         for (int step = 0; step < GOV_STEPS; step++) begin
-          value[NIBBLE_W*step+:ITER_W] = gov_cfg_r[addr[PAIR_STREAM_BIT]].limit[step];
+          value[GOV_LIM_LANE_W*step+:ITER_W] = gov_cfg_r[addr[PAIR_STREAM_BIT]].limit[step];
         end
-        value[GOV_HYST_LSB+:HYST_W] = gov_cfg_r[addr[PAIR_STREAM_BIT]].hyst;
+        value[GOV_LIM_HYST_LSB+:HYST_W] = gov_cfg_r[addr[PAIR_STREAM_BIT]].hyst;
       end
       REG_GOV_STS: begin
         for (int s = 0; s < NUM_STREAMS; s++) begin
-          value[FIELD_W*s+:ITER_W] = i_gov_limit[s];
+          value[BYTE_LANE_W*s+:ITER_W] = i_gov_limit[s];
         end
       end
       REG_DISP_WEIGHT: begin
         for (int s = 0; s < NUM_STREAMS; s++) begin
-          value[FIELD_W*s+:WEIGHT_W] = disp_cfg_r.weight[s];
+          value[BYTE_LANE_W*s+:WEIGHT_W] = disp_cfg_r.weight[s];
         end
       end
       REG_RSV_LBUF: begin
         for (int s = 0; s < NUM_STREAMS; s++) begin
-          value[FIELD_W*s+:BUF_OCC_W] = disp_cfg_r.rsv_lbuf[s];
+          value[BYTE_LANE_W*s+:BUF_OCC_W] = disp_cfg_r.rsv_lbuf[s];
         end
       end
       REG_RSV_CORE: begin
         for (int s = 0; s < NUM_STREAMS; s++) begin
-          value[FIELD_W*s+:RSV_CORE_W] = disp_cfg_r.rsv_core[s];
+          value[BYTE_LANE_W*s+:RSV_CORE_W] = disp_cfg_r.rsv_core[s];
         end
       end
       REG_RSV_ROB: begin
         for (int s = 0; s < NUM_STREAMS; s++) begin
-          value[FIELD_W*s+:RSV_ROB_W] = disp_cfg_r.rsv_rob[s];
+          value[BYTE_LANE_W*s+:RSV_ROB_W] = disp_cfg_r.rsv_rob[s];
         end
       end
       REG_WIN_CFG: begin
         for (int s = 0; s < NUM_STREAMS; s++) begin
-          value[FIELD_W*s+:WIN_LOG2_W] = win_log2n_r[s];
+          value[BYTE_LANE_W*s+:WIN_LOG2_W] = win_log2n_r[s];
         end
       end
       REG_WIN_MEAN0, REG_WIN_MEAN1: begin
-        value[0+:WIN_MEAN_W] = i_win_mean[addr[WIN_MEAN_STREAM_BIT]];
-        value[WIN_COUNT_LSB+:WIN_COUNT_W] = i_win_count[addr[WIN_MEAN_STREAM_BIT]];
+        value[WIN_MEAN_LSB+:WIN_MEAN_W] = i_win_mean[addr[WIN_MEAN_STREAM_BIT]];
+        value[WIN_MEAN_WINDOWS_LSB+:WIN_COUNT_W] = i_win_count[addr[WIN_MEAN_STREAM_BIT]];
       end
       default: begin
         if ((addr & MCS_WINDOW_MASK) == REG_MCS_SHADOW_BASE) begin
@@ -517,13 +507,13 @@ module btn_csr
       shadow_r     <= '0;
     end else begin
       if (wr_ctrl) begin
-        ctrl_et_r <= wdata_r[0];
+        ctrl_et_r <= wdata_r[CTRL_ET_EN_BIT];
       end
       if (wr_irq_enable) begin
         irq_enable_r <= wdata_r[IRQ_W-1:0];
       end
       if (wr_park) begin
-        park_r <= wdata_r[NUM_CORES-1:0];
+        park_r <= wdata_r[CORE_PARK_LSB+:NUM_CORES];
       end
       if (wr_shadow) begin
         shadow_r[wr_stream][wr_entry] <= wdata_r[MCS_W-1:0];
@@ -551,30 +541,31 @@ module btn_csr
       win_restart_r <= wr_win_cfg;
       for (int step = 0; step < GOV_STEPS; step++) begin
         if (wr_gov_thr) begin
-          gov_cfg_r[addr_r[PAIR_STREAM_BIT]].threshold[step] <= wdata_r[FIELD_W*step+:BUF_OCC_W];
+          gov_cfg_r[addr_r[PAIR_STREAM_BIT]].threshold[step] <=
+              wdata_r[BYTE_LANE_W*step+:BUF_OCC_W];
         end
         if (wr_gov_lim) begin
-          gov_cfg_r[addr_r[PAIR_STREAM_BIT]].limit[step] <= wdata_r[NIBBLE_W*step+:ITER_W];
+          gov_cfg_r[addr_r[PAIR_STREAM_BIT]].limit[step] <= wdata_r[GOV_LIM_LANE_W*step+:ITER_W];
         end
       end
       if (wr_gov_lim) begin
-        gov_cfg_r[addr_r[PAIR_STREAM_BIT]].hyst <= wdata_r[GOV_HYST_LSB+:HYST_W];
+        gov_cfg_r[addr_r[PAIR_STREAM_BIT]].hyst <= wdata_r[GOV_LIM_HYST_LSB+:HYST_W];
       end
       for (int s = 0; s < NUM_STREAMS; s++) begin
         if (wr_weight) begin
-          disp_cfg_r.weight[s] <= wdata_r[FIELD_W*s+:WEIGHT_W];
+          disp_cfg_r.weight[s] <= wdata_r[BYTE_LANE_W*s+:WEIGHT_W];
         end
         if (wr_rsv_lbuf) begin
-          disp_cfg_r.rsv_lbuf[s] <= wdata_r[FIELD_W*s+:BUF_OCC_W];
+          disp_cfg_r.rsv_lbuf[s] <= wdata_r[BYTE_LANE_W*s+:BUF_OCC_W];
         end
         if (wr_rsv_core) begin
-          disp_cfg_r.rsv_core[s] <= wdata_r[FIELD_W*s+:RSV_CORE_W];
+          disp_cfg_r.rsv_core[s] <= wdata_r[BYTE_LANE_W*s+:RSV_CORE_W];
         end
         if (wr_rsv_rob) begin
-          disp_cfg_r.rsv_rob[s] <= wdata_r[FIELD_W*s+:RSV_ROB_W];
+          disp_cfg_r.rsv_rob[s] <= wdata_r[BYTE_LANE_W*s+:RSV_ROB_W];
         end
         if (wr_win_cfg) begin
-          win_log2n_r[s] <= wdata_r[FIELD_W*s+:WIN_LOG2_W];
+          win_log2n_r[s] <= wdata_r[BYTE_LANE_W*s+:WIN_LOG2_W];
         end
       end
     end
@@ -584,7 +575,7 @@ module btn_csr
   assign o_disp_cfg      = disp_cfg_r;
   assign o_win_log2n     = win_log2n_r;
   assign o_win_restart   = win_restart_r;
-  assign o_stat_snapshot = wr_snap && wdata_r[0];
+  assign o_stat_snapshot = wr_snap && wdata_r[STAT_SNAP_TAKE_BIT];
 
   // INTERRUPT CAUSES
   // A cause that arrives in the cycle of its W1C write stays set.
@@ -626,15 +617,16 @@ module btn_csr
       len_err_r  <= '0;
     end else begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        hdr_drop_r[s] <= hdr_drop_r[s] + COUNT_W'(i_hdr_err[s]);
-        len_err_r[s]  <= len_err_r[s] + COUNT_W'(i_len_err[s]);
+        hdr_drop_r[s] <= hdr_drop_r[s] + ERROR_COUNT_W'(i_hdr_err[s]);
+        len_err_r[s]  <= len_err_r[s] + ERROR_COUNT_W'(i_len_err[s]);
       end
     end
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  if (NUM_CORES > FIELD_W || LBUF_OCC_W > FIELD_W || ROB_OCC_W > FIELD_W) begin : g_size_check
+  if (NUM_CORES > BYTE_LANE_W || LBUF_OCC_W > BYTE_LANE_W
+      || ROB_OCC_W > BYTE_LANE_W) begin : g_size_check
     $error("btn_csr: a status field is wider than its byte lane");
   end
 
