@@ -521,13 +521,12 @@ def sv_number(text):
 
 
 class Package:
-    """Constants, packed types and register map comments of the shared package."""
+    """Constants and packed types of the shared package."""
 
     def __init__(self, path):
         self.values = {}
         self.widths = {}
         self.types = {}
-        self.strides = {}
         self.structs = {}
         lines = path.read_text().split("\n")
         index = 0
@@ -535,8 +534,7 @@ class Package:
             number = index + 1
             line = lines[index].strip()
             index += 1
-            code, _, comment = line.partition("//")
-            code = code.strip()
+            code = line.partition("//")[0].strip()
             if not code or code in ("endpackage", "endfunction") or \
                     re.fullmatch(r"package \w+;", code):
                 continue
@@ -577,9 +575,6 @@ class Package:
             self.widths[name] = 32 if kind == "int" else self.type_width(kind, path, number)
             if literal and literal[1] != self.widths[name]:
                 raise ParseError(f"{path.name}:{number}: literal width differs from the type")
-            if name.startswith("REG_"):
-                self.strides[name] = [(word, int(stride)) for word, stride in
-                                      re.findall(r"\+ (\w+) \* (\d+)", comment)]
 
     def evaluate(self, text, path=PACKAGE, number=0):
         expression = re.sub(r"\b(\d+)'([hdb])([0-9A-Fa-f_]+)",
@@ -649,6 +644,14 @@ def pkg_width(name):
     return {"width": package().values[name]}
 
 
+def pkg_field(lsb, width):
+    return {"lsb": package().values[lsb], "width": package().values[width]}
+
+
+def pkg_bit(name):
+    return {"lsb": package().values[name], "width": 1}
+
+
 def pkg_bits(*names):
     mask = 0
     for name in names:
@@ -662,9 +665,10 @@ def pkg_member(struct, name):
     return {"lsb": member["lsb"], "width": member["width"]}
 
 
-def pkg_element(struct, name, index, reset):
+def pkg_element(struct, name, index, reset, lane="BYTE_LANE_W"):
     member = package().field(struct, name)
-    return {"width": member["element"], "reset": package().structs[reset][name][index]}
+    return {"lsb": package().values[lane] * index, "width": member["element"],
+            "reset": package().structs[reset][name][index]}
 
 
 def package_fields():
@@ -672,8 +676,15 @@ def package_fields():
     values = package().values
     widths = package().widths
     layers = package().types["layer_order_t"]["width"]
+    lane = values["BYTE_LANE_W"]
     fields = {
-        ("ID", "MAGIC"): {"width": widths["ID_MAGIC"], "reset": values["ID_MAGIC"]},
+        ("ID", "MAGIC"): {"lsb": values["ID_MAGIC_LSB"], "width": widths["ID_MAGIC"],
+                          "reset": values["ID_MAGIC"]},
+        ("ID", "BUILD"): pkg_field("ID_BUILD_LSB", "ID_BUILD_W"),
+        ("ID", "Z"): pkg_field("ID_Z_LSB", "ID_Z_W"),
+        ("ID", "CORES"): pkg_field("ID_CORES_LSB", "ID_CORES_W"),
+        ("ID", "SLOTS"): pkg_field("ID_SLOTS_LSB", "ID_SLOTS_W"),
+        ("CTRL", "ET_EN"): pkg_bit("CTRL_ET_EN_BIT"),
         ("CT_WSEL", "BANK"): {"width": widths["WSEL_NONE"], "reset": values["WSEL_NONE"]},
         ("COMMIT", "STREAM"): pkg_width("NUM_STREAMS"),
         ("COMMIT_STS", "PENDING"): pkg_width("NUM_STREAMS"),
@@ -686,29 +697,40 @@ def package_fields():
         ("IRQ_STATUS", "COMMIT"): pkg_bits("IRQ_COMMIT0", "IRQ_COMMIT1"),
         ("IRQ_STATUS", "WIN"): pkg_bits("IRQ_WIN0", "IRQ_WIN1"),
         ("IRQ_ENABLE", "ENABLE"): pkg_width("IRQ_W"),
-        ("LBUF_OCC", "STREAM0"): pkg_width("BUF_OCC_W"),
-        ("LBUF_OCC", "STREAM1"): pkg_width("BUF_OCC_W"),
-        ("LBUF_OCC", "PEAK"): pkg_width("BUF_OCC_W"),
+        ("HDR_DROP0/1", "COUNT"): pkg_width("ERROR_COUNT_W"),
+        ("LEN_ERR0/1", "COUNT"): pkg_width("ERROR_COUNT_W"),
+        ("CORE_PARK", "PARK"): pkg_field("CORE_PARK_LSB", "BYTE_LANE_W"),
+        ("CORE_STS", "PARKED"): pkg_field("CORE_STS_PARKED_LSB", "BYTE_LANE_W"),
+        ("CORE_STS", "BUSY"): pkg_field("CORE_STS_BUSY_LSB", "BYTE_LANE_W"),
+        **{("LBUF_OCC", f"STREAM{s}"): {"lsb": lane * s, "width": values["BUF_OCC_W"]}
+           for s in STREAMS},
+        ("LBUF_OCC", "PEAK"): pkg_field("LBUF_OCC_PEAK_LSB", "BUF_OCC_W"),
+        ("ROB_OCC", "USED"): pkg_field("ROB_OCC_USED_LSB", "BYTE_LANE_W"),
+        ("ROB_OCC", "PEAK"): pkg_field("ROB_OCC_PEAK_LSB", "BYTE_LANE_W"),
         **{("GOV_THR0/1", f"T_{i}"): pkg_element("gov_cfg_t", "threshold", i, "GOV_CFG_RESET")
            for i in STEPS},
-        **{("GOV_LIM0/1", f"L_{i}"): pkg_element("gov_cfg_t", "limit", i, "GOV_CFG_RESET")
+        **{("GOV_LIM0/1", f"L_{i}"):
+           pkg_element("gov_cfg_t", "limit", i, "GOV_CFG_RESET", "GOV_LIM_LANE_W")
            for i in STEPS},
-        ("GOV_LIM0/1", "HYST"): {"width": package().field("gov_cfg_t", "hyst")["width"],
+        ("GOV_LIM0/1", "HYST"): {"lsb": values["GOV_LIM_HYST_LSB"],
+                                 "width": package().field("gov_cfg_t", "hyst")["width"],
                                  "reset": package().structs["GOV_CFG_RESET"]["hyst"]},
-        **{("GOV_STS", f"LIMIT{s}"): {"width": values["ITER_W"], "reset": values["MAX_ITER"]}
-           for s in STREAMS},
+        **{("GOV_STS", f"LIMIT{s}"): {"lsb": lane * s, "width": values["ITER_W"],
+                                      "reset": values["MAX_ITER"]} for s in STREAMS},
         **{("DISP_WEIGHT", f"W_{s}"): pkg_element("disp_cfg_t", "weight", s, "DISP_CFG_RESET")
            for s in STREAMS},
         **{(register, f"STREAM{s}"):
            pkg_element("disp_cfg_t", register.lower(), s, "DISP_CFG_RESET")
            for register in ("RSV_LBUF", "RSV_CORE", "RSV_ROB") for s in STREAMS},
-        **{("WIN_CFG", f"LOG2N{s}"): {"width": values["WIN_LOG2_W"],
+        ("STAT_SNAP", "TAKE"): pkg_bit("STAT_SNAP_TAKE_BIT"),
+        **{("WIN_CFG", f"LOG2N{s}"): {"lsb": lane * s, "width": values["WIN_LOG2_W"],
                                       "reset": values["WIN_LOG2_RESET"]} for s in STREAMS},
-        ("WIN_MEAN0/1", "MEAN"): pkg_width("WIN_MEAN_W"),
-        ("WIN_MEAN0/1", "WINDOWS"): pkg_width("WIN_COUNT_W"),
+        ("WIN_MEAN0/1", "MEAN"): pkg_field("WIN_MEAN_LSB", "WIN_MEAN_W"),
+        ("WIN_MEAN0/1", "WINDOWS"): pkg_field("WIN_MEAN_WINDOWS_LSB", "WIN_COUNT_W"),
         ("STAT", "COUNT"): pkg_width("STAT_W"),
         ("CODE[n] +0", "ROWS"): pkg_width("ROWS_W"),
         ("CODE[n] +0", "OFFSET"): pkg_width("OFFSET_W"),
+        ("CODE[n] +0", "VALID"): pkg_bit("CODE_CFG_VALID_BIT"),
         ("CODE[n] +4", "ORDER_LO"): {"width": min(32, layers)},
         ("CODE[n] +8", "ORDER_HI"): {"width": layers - 32},
         **{("MCS_*", name): pkg_member("mcs_entry_t", name.lower())
@@ -718,19 +740,22 @@ def package_fields():
     return fields
 
 
-# The package has no constant for these fields, so only the document and the header fix them
-PACKAGE_GAPS = {
-    ("ID", "BUILD"), ("ID", "Z"), ("ID", "CORES"), ("ID", "SLOTS"),
-    ("CTRL", "ET_EN"), ("HDR_DROP0/1", "COUNT"), ("LEN_ERR0/1", "COUNT"),
-    ("CORE_PARK", "PARK"), ("CORE_STS", "PARKED"), ("CORE_STS", "BUSY"),
-    ("ROB_OCC", "USED"), ("ROB_OCC", "PEAK"), ("STAT_SNAP", "TAKE"),
-    ("CODE[n] +0", "VALID"),
-}
-
 PACKAGE_ADDRESSES = {"CODE[n]": "REG_CODE_BASE", "MCS_SHADOW": "REG_MCS_SHADOW_BASE",
                      "MCS_ACTIVE": "REG_MCS_ACTIVE_BASE", "STAT": "REG_STAT_BASE",
                      "CT_DATA": "REG_CT_DATA_BASE"}
 PACKAGE_CODE_WORDS = {0: "REG_CODE_CFG", 4: "REG_CODE_ORDER_LO", 8: "REG_CODE_ORDER_HI"}
+
+# Stride constants of each array base, in the order of the document's index rows
+MCS_STRIDES = ["REG_MCS_STREAM_STRIDE", "REG_MCS_ENTRY_STRIDE"]
+PACKAGE_STRIDES = {
+    "REG_CODE_BASE": ["REG_CODE_STRIDE"],
+    "REG_MCS_SHADOW_BASE": MCS_STRIDES,
+    "REG_MCS_ACTIVE_BASE": MCS_STRIDES,
+    "REG_STAT_BASE": ["REG_STAT_STREAM_STRIDE", "REG_STAT_ENTRY_STRIDE",
+                      "REG_STAT_COUNTER_STRIDE"],
+    "REG_CT_DATA_BASE": ["REG_CT_DATA_CODE_STRIDE", "REG_CT_DATA_ROW_STRIDE",
+                         "REG_CT_DATA_COL_STRIDE"],
+}
 
 
 # PARSING
@@ -908,11 +933,13 @@ def test_package_addresses():
         used.add(constant)
         if name in data.arrays:
             documented = [(word, stride) for word, stride, _ in data.arrays[name]]
-            comment = pkg.strides[constant]
-            assert [stride for _, stride in comment] == [stride for _, stride in documented], \
+            strides = PACKAGE_STRIDES[constant]
+            assert [pkg.values[s] for s in strides] == [stride for _, stride in documented], \
                 name
-            for (word, _), (doc_word, _) in zip(comment, documented):
-                assert doc_word.startswith(word[:3]), f"{name}: {word} against {doc_word}"
+            for stride, (doc_word, _) in zip(strides, documented):
+                word = stride.removesuffix("_STRIDE").rsplit("_", 1)[-1].lower()
+                assert doc_word.startswith(word[:3]), f"{name}: {stride} against {doc_word}"
+            used.update(strides)
     for offset, constant in PACKAGE_CODE_WORDS.items():
         assert pkg.values[constant] == offset
         used.add(constant)
@@ -924,8 +951,7 @@ def test_package_fields():
     data = doc()
     pkg_fields = package_fields()
     rows = {(f["row"], f["name"]): f for f in data.fields}
-    assert set(pkg_fields) | PACKAGE_GAPS == set(rows)
-    assert not set(pkg_fields) & PACKAGE_GAPS
+    assert set(pkg_fields) <= set(rows), "package fields not in the document"
     for key, expected in pkg_fields.items():
         field = rows[key]
         assert expected["width"] == field["width"], f"{key}: width"
@@ -948,9 +974,9 @@ def test_package_counts():
     assert pkg.values["IRQ_W"] == sum(f["width"] for f in data.register_fields("IRQ_STATUS"))
 
 
-@pytest.mark.xfail(strict=True, reason="btn_pkg has no constants for the fields in PACKAGE_GAPS")
 def test_package_defines_every_field():
-    missing = sorted(PACKAGE_GAPS)
+    rows = {(f["row"], f["name"]) for f in doc().fields}
+    missing = sorted(rows - set(package_fields()))
     assert not missing, f"fields the package does not define: {missing}"
 
 
