@@ -430,6 +430,18 @@ count.
 ``TOPTB_INIT=0`` starts the design from zero instead of random state. It is
 meant for separating a reset fault from a later one and is never used in CI.
 
+Register map
+~~~~~~~~~~~~
+
+The register map is written in three places: the register tables of
+``doc/interface.rst``, the firmware header ``sw/btn_regs.h`` and the register
+constants of ``rtl/btn_pkg.sv``. ``dv/tests/test_regmap.py``, run by ``make
+model-test``, reads all three and the bench's own register lists, and fails
+on any address, field position, width, reset value or legal range that
+differs, on a line it cannot parse and on a header macro that nothing
+checks. It also compiles the header with gcc and g++ under ``-Wall -Wextra
+-Werror``.
+
 Known failures
 --------------
 
