@@ -12,6 +12,9 @@ unit_files.btn_ctab = btn_pkg.sv macros/btn_macro_1p_model.sv macros/fakeram7_64
 unit_files.btn_csr = btn_pkg.sv btn_csr.sv
 unit_files.btn_stat = btn_pkg.sv macros/btn_macro_1r1w_model.sv macros/fakeregfile_64x64.sv \
                       macros/fakeregfile_128x64.sv btn_ram_1r1w.sv btn_stat_rmw.sv btn_stat.sv
+unit_files.btn_enc = btn_pkg.sv btn_enc_pkg.sv macros/btn_macro_1r1w_model.sv macros/fakeregfile_64x64.sv \
+                     macros/fakeregfile_128x64.sv btn_ram_1r1w.sv btn_mcs_lookup.sv btn_enc_in.sv \
+                     btn_enc_acc.sv btn_enc_par.sv btn_enc_out.sv btn_enc.sv
 
 # Product sizes are the parameter defaults. RX2 is the default build because
 # it adds the choice between the two streams.
@@ -20,6 +23,7 @@ unit_params.btn_rob = -G Z=$(UNIT_Z) -G BUILD=$(UNIT_BUILD)
 unit_params.btn_ctab = -G Z=$(UNIT_Z)
 unit_params.btn_csr = -G Z=$(UNIT_Z) -G BUILD=$(UNIT_BUILD)
 unit_params.btn_stat = -G BUILD=$(UNIT_BUILD)
+unit_params.btn_enc = -G Z=$(UNIT_Z) -G NUM_CODES=8
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
