@@ -25,6 +25,12 @@ unit_params.btn_csr = -G Z=$(UNIT_Z) -G BUILD=$(UNIT_BUILD)
 unit_params.btn_stat = -G BUILD=$(UNIT_BUILD)
 unit_params.btn_enc = -G Z=$(UNIT_Z) -G NUM_CODES=8
 
+# The parity pipeline of btn_enc (eight stages of 640 bits at Z = 64) is read
+# as one 5,120-bit array. Its limit is raised to keep these registers in flops.
+ifeq ($(UNIT),btn_enc)
+export SYNTH_MEMORY_MAX_BITS = 5120
+endif
+
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)_z$(UNIT_Z)
