@@ -231,3 +231,56 @@ selects the old word and adds the increment (1,164.7 ps of slack in RX2 and
 LEN_ERR counter with 1,889.5 ps. No pipelining was needed, so every latency
 of the statistics and the registers is unchanged. These are netlist figures
 before placement, without wires or fanout buffering.
+
+Encoder
+-------
+
+``btn_enc`` exists only in the TRX build. We run it at Z = 64 with eight
+codes, together with ``btn_enc_in``, ``btn_enc_acc``, ``btn_enc_par``,
+``btn_enc_out`` and ``btn_mcs_lookup``, with the same constraints as the
+other units. The figures below come from this command::
+
+   sh syn/units/run.sh btn_enc 64 0 FOLDER
+
+``make synth-units`` includes the encoder, and
+``make synth-units SYN_UNITS=btn_enc`` runs it alone. The encoder has no
+build parameter, so the build argument has no effect on it.
+
+The information words between the row sums and the output (32 x 512 bits)
+are held in ``btn_ram_1r1w`` on eight ``fakeregfile_64x64`` tiles. The
+parity pipeline of ``btn_enc_par`` (eight stages of 640 bits) is read by the
+flow as one array of 5,120 bits, which its default limit of 4,096 bits
+refuses. The unit configuration raises ``SYNTH_MEMORY_MAX_BITS`` to 5,120 for
+``btn_enc`` only, so these pipeline registers stay in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Build
+     - Worst slack
+     - TNS
+     - Cells
+     - Area
+     - Macros
+     - Synthesis time
+     - Peak memory
+   * - ``btn_enc``
+     - TRX
+     - 396.7 ps
+     - 0
+     - 168,456
+     - 21,316.8 um\ :sup:`2`
+     - 8
+     - 7 min 20 s
+     - 0.6 GB
+
+The area includes the eight macros (1,834.6 um\ :sup:`2`), and 14,478 of the
+cells are flops. The worst path runs from ``i_enc_tuser`` through the header
+lookup of ``btn_enc_in`` to ``o_ref_inc``, which is combinational from the
+start beat, with 750 ps of external delay at each end. ``o_hdr_err`` follows
+at 495.9 ps and the tag registers of the input queue at 498.2 ps, from the
+same input. The worst register path, from the port state of ``btn_enc_in``
+into the tag registers, has 1,499.3 ps of slack. The worst path from a macro
+output ends in the output queue of ``btn_enc_out`` with 2,170.5 ps. These are
+netlist figures before placement, without wires or fanout buffering.
