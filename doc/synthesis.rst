@@ -24,8 +24,8 @@ Runs
    * - ``make synth-core SYN_Z=16``
      - ``btn_core`` or one of its modules (``SYN_TOP``) on its own
    * - ``make synth-units``
-     - ``btn_disp``, ``btn_rob``, ``btn_ctab``, ``btn_csr`` and ``btn_stat``
-       at Z = 64
+     - ``btn_disp``, ``btn_rob``, ``btn_ctab``, ``btn_csr``, ``btn_stat``
+       and ``btn_enc`` at Z = 64
 
 Each run writes ``timing.rpt`` and ``summary.txt`` in its build folder. The
 summary holds the worst slack per clock, the cell and macro counts, and the
