@@ -9,6 +9,10 @@ unit_files.btn_rob = btn_pkg.sv macros/btn_macro_1r1w_model.sv macros/fakeregfil
                      btn_rob_unload.sv btn_rob.sv
 unit_files.btn_ctab = btn_pkg.sv macros/btn_macro_1p_model.sv macros/fakeram7_64x256.sv \
                       btn_ram_1p.sv btn_ctab_commit.sv btn_ctab_bank.sv btn_ctab.sv
+unit_files.btn_gov = btn_pkg.sv btn_gov.sv
+unit_files.btn_ing = btn_pkg.sv btn_mcs_lookup.sv btn_ing_shift.sv btn_ing_align.sv btn_ing.sv
+unit_files.btn_lbuf = btn_pkg.sv macros/btn_macro_1r1w_model.sv macros/fakeregfile_64x64.sv \
+                      macros/fakeregfile_128x64.sv btn_ram_1r1w.sv btn_lbuf_fifo.sv btn_lbuf.sv
 unit_files.btn_csr = btn_pkg.sv btn_csr.sv
 unit_files.btn_stat = btn_pkg.sv macros/btn_macro_1r1w_model.sv macros/fakeregfile_64x64.sv \
                       macros/fakeregfile_128x64.sv btn_ram_1r1w.sv btn_stat_rmw.sv btn_stat.sv
@@ -18,6 +22,9 @@ unit_files.btn_stat = btn_pkg.sv macros/btn_macro_1r1w_model.sv macros/fakeregfi
 unit_params.btn_disp = -G Z=$(UNIT_Z) -G BUILD=$(UNIT_BUILD)
 unit_params.btn_rob = -G Z=$(UNIT_Z) -G BUILD=$(UNIT_BUILD)
 unit_params.btn_ctab = -G Z=$(UNIT_Z)
+unit_params.btn_gov =
+unit_params.btn_ing = -G Z=$(UNIT_Z) -G LANES=$(shell expr $(if $(filter 1,$(UNIT_BUILD)),4,8) \* $(UNIT_Z))
+unit_params.btn_lbuf = -G Z=$(UNIT_Z) -G NUM_PORTS=$(if $(filter 1,$(UNIT_BUILD)),2,1)
 unit_params.btn_csr = -G Z=$(UNIT_Z) -G BUILD=$(UNIT_BUILD)
 unit_params.btn_stat = -G BUILD=$(UNIT_BUILD)
 
