@@ -180,7 +180,7 @@ synth-core:
 	sh syn/core/run.sh $(SYN_Z) 4 $(SYN_DIR)/$(SYN_TOP)_z$(SYN_Z) $(SYN_TOP)
 
 # The frame-path units at the product size, RAMs on their macros
-SYN_UNITS := btn_disp btn_rob btn_ctab btn_csr btn_stat
+SYN_UNITS := btn_disp btn_rob btn_ctab btn_csr btn_stat btn_gov btn_ing btn_lbuf
 synth-units:
 	for unit in $(SYN_UNITS); do \
 	  sh syn/units/run.sh $$unit 64 1 $(SYN_DIR)/$$unit || exit 1; \
