@@ -24,8 +24,8 @@ Runs
    * - ``make synth-core SYN_Z=16``
      - ``btn_core`` or one of its modules (``SYN_TOP``) on its own
    * - ``make synth-units``
-     - ``btn_disp``, ``btn_rob``, ``btn_ctab``, ``btn_csr`` and ``btn_stat``
-       at Z = 64
+     - ``btn_disp``, ``btn_rob``, ``btn_ctab``, ``btn_csr``, ``btn_stat``,
+       ``btn_gov``, ``btn_ing`` and ``btn_lbuf`` at Z = 64
 
 Each run writes ``timing.rpt`` and ``summary.txt`` in its build folder. The
 summary holds the worst slack per clock, the cell and macro counts, and the
@@ -156,6 +156,124 @@ earlier attempt of the same step was ended by the out-of-memory killer at
 apart and time the linked netlist in OpenSTA. The top has not been run on
 the macros yet, because it needs the core's port model, and the unit runs of
 ``make synth-units`` have not been repeated on the macros either.
+
+Governor, ingress and LLR buffer
+--------------------------------
+
+``btn_gov``, ``btn_ing`` and ``btn_lbuf`` are run with the unit flow at
+Z = 64 and the same constraints as the other units. The ingress run contains
+``btn_ing_align``, ``btn_ing_shift`` and ``btn_mcs_lookup``, and the buffer
+run contains ``btn_lbuf_fifo`` and the 1R1W wrapper on its macros.
+``make synth-units`` builds them as RX2, and
+``make synth-units SYN_UNITS="btn_gov btn_ing btn_lbuf"`` runs only these
+three. The table comes from these commands, run one after another with
+``FLOW_HOME`` set as in the top Makefile:
+
+.. code-block:: sh
+
+   sh syn/units/run.sh btn_gov 64 1 FOLDER
+   sh syn/units/run.sh btn_lbuf 64 1 FOLDER
+   sh syn/units/run.sh btn_ing 64 1 FOLDER
+   sh syn/units/run.sh btn_lbuf 64 0 FOLDER
+   sh syn/units/run.sh btn_ing 64 0 FOLDER
+
+None of the three has a ``BUILD`` parameter. ``syn/units/config.mk`` turns
+the build argument into the parameters that ``btn_top`` gives them. In RX2
+an ingress port carries 4 x Z lanes and the LLR buffer has two write ports.
+In TRX it is 8 x Z lanes and one port. The governor has no parameters, so it
+is run once.
+
+Each bank of the LLR buffer maps to 40 ``fakeregfile_64x64`` tiles, which
+gives 80 macros. The area includes them at 229.3 um2 each. The ingress and
+the governor have no RAM.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Build
+     - Worst slack
+     - TNS
+     - Cells
+     - Area (um2)
+     - Macros
+     - Synthesis time
+     - Peak memory
+   * - ``btn_gov``
+     - both
+     - 1,138.5 ps
+     - 0
+     - 466
+     - 53.3
+     - 0
+     - 10 s
+     - 0.2 GB
+   * - ``btn_ing``
+     - RX2
+     - 474.0 ps
+     - 0
+     - 150,608
+     - 20,538.9
+     - 0
+     - 4 min 28 s
+     - 0.5 GB
+   * - ``btn_ing``
+     - TRX
+     - 384.1 ps
+     - 0
+     - 158,445
+     - 22,217.6
+     - 0
+     - 4 min 35 s
+     - 0.6 GB
+   * - ``btn_lbuf``
+     - RX2
+     - -94.0 ps
+     - -11,609 ps
+     - 12,507
+     - 19,714.0
+     - 80
+     - 27 s
+     - 0.2 GB
+   * - ``btn_lbuf``
+     - TRX
+     - 99.7 ps
+     - 0
+     - 6,199
+     - 19,170.9
+     - 80
+     - 21 s
+     - 0.2 GB
+
+The worst paths of the governor and the ingress start at inputs with 750 ps
+of external delay:
+
+- In ``btn_gov`` it runs from ``i_occupancy`` through the step compares into
+  ``limit_r``. The worst register path, from ``entered_r`` to ``limit_r``,
+  has 1,911.4 ps.
+- In ``btn_ing`` it runs from ``i_llr_tuser`` through the MCS map and the
+  code check of ``btn_mcs_lookup`` to the output ``o_ref_inc``, in both
+  builds. The worst register path ends in ``fifo_err_r`` with 1,791.9 ps in
+  RX2 (from ``state_r``) and 1,740.5 ps in TRX (from ``beat_r``).
+
+The RX2 build of ``btn_lbuf`` misses the clock by 94.0 ps. All 200 failing
+endpoints are write-address pins of the even bank (bits 0 and 2 to 5 of each
+of the 40 tiles). The path starts at ``i_wr_valid[0]``, passes the
+round-robin grant and the port select of slot and word, and ends in the
+adder for slot x 3 + word / 2. Two nets on it have no buffering in the
+netlist. The selected word bit is also bit 0 of the odd address and drives
+43 loads (673 ps), and each even address bit drives the 40 tiles (671 ps).
+The odd bank has no carry in its address (slot x 2 + word / 2) and keeps
+819.3 ps. With one port (TRX) the even write address has 232.7 ps.
+
+The other tight paths of the buffer have the same shape. The read enable of
+the odd bank is gated by ``i_rst_n`` in the wrapper and reaches the tiles
+through two AND gates that each drive about 40 loads without buffering
+(95.6 ps in RX2, 99.7 ps in TRX). The even read address has 284.9 ps.
+Inside the unit the worst register path runs from the write priority
+register to the even tiles with 536.4 ps. The RTL has not been changed. The
+40-tile nets are only buffered at placement, which has not been run for
+these units.
 
 Statistics unit and register block
 -----------------------------------
