@@ -243,15 +243,26 @@ module btn_lbuf
 
   // WORD BANKS
   // Even words sit at slot * 3 + word / 2 and odd words at slot * 2 + word / 2.
-  logic [EVEN_ADDR_W-1:0] even_wr_addr;
-  logic [ ODD_ADDR_W-1:0] odd_wr_addr;
-  logic [EVEN_ADDR_W-1:0] even_rd_addr;
-  logic [ ODD_ADDR_W-1:0] odd_rd_addr;
-  logic [     WORD_W-1:0] even_rd_data;
-  logic [     WORD_W-1:0] odd_rd_data;
+  // Each port's addresses are formed ahead of the grant, so the grant only
+  // selects one of them on its way to the RAM tiles.
+  logic [  NUM_PORTS-1:0][EVEN_ADDR_W-1:0] port_even_addr;
+  logic [  NUM_PORTS-1:0][ ODD_ADDR_W-1:0] port_odd_addr;
+  logic [EVEN_ADDR_W-1:0]                  even_wr_addr;
+  logic [ ODD_ADDR_W-1:0]                  odd_wr_addr;
+  logic [EVEN_ADDR_W-1:0]                  even_rd_addr;
+  logic [ ODD_ADDR_W-1:0]                  odd_rd_addr;
+  logic [     WORD_W-1:0]                  even_rd_data;
+  logic [     WORD_W-1:0]                  odd_rd_data;
 
-  assign even_wr_addr = EVEN_ADDR_W'(wr_slot) * EVEN_ADDR_W'(EVEN_WORDS) + EVEN_ADDR_W'(wr_word[2:1]);
-  assign odd_wr_addr = ODD_ADDR_W'(wr_slot) * ODD_ADDR_W'(ODD_WORDS) + ODD_ADDR_W'(wr_word[1]);
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_addr
+    assign port_even_addr[port] = EVEN_ADDR_W'(i_wr_slot[port]) * EVEN_ADDR_W'(EVEN_WORDS)
+                                + EVEN_ADDR_W'(i_wr_word[port][2:1]);
+    assign port_odd_addr[port]  = ODD_ADDR_W'(i_wr_slot[port]) * ODD_ADDR_W'(ODD_WORDS)
+                                + ODD_ADDR_W'(i_wr_word[port][1]);
+  end
+
+  assign even_wr_addr = port_even_addr[wr_port];
+  assign odd_wr_addr = port_odd_addr[wr_port];
   assign even_rd_addr = EVEN_ADDR_W'(i_rd_slot) * EVEN_ADDR_W'(EVEN_WORDS) + EVEN_ADDR_W'(i_rd_pair);
   assign odd_rd_addr = ODD_ADDR_W'(i_rd_slot) * ODD_ADDR_W'(ODD_WORDS) + ODD_ADDR_W'(i_rd_pair[0]);
 
