@@ -84,8 +84,13 @@ tiles, and the smaller macro on a tie. Its write mask is tied high.
      - 16 x 384
      - ``fakeregfile_64x64``
      - 6
+   * - Encoder word buffer (TRX only)
+     - 32 x 512
+     - ``fakeregfile_64x64``
+     - 8
 
-At Z = 64 this gives 24 macros per core and 164 in the rest of the block.
+At Z = 64 this gives 24 macros per core, and 164 in the rest of the block in
+RX2 and 172 in TRX.
 At Z = 4 the check-message banks (20 x 188) stay in flops.
 
 The wrappers keep their contract with the macros in place. A read returns
@@ -154,8 +159,11 @@ to 10.8 GB after 26 minutes and was stopped to keep the machine usable. An
 earlier attempt of the same step was ended by the out-of-memory killer at
 3 GB after 44 minutes. The next step is to synthesize the core's modules
 apart and time the linked netlist in OpenSTA. The top has not been run on
-the macros yet, because it needs the core's port model, and the unit runs of
-``make synth-units`` have not been repeated on the macros either.
+the macros yet, because it needs the core's port model. Of the units of
+``make synth-units``, the statistics unit, the register block, the encoder,
+the governor, the ingress and the LLR buffer have been run on the macros
+(below). The dispatcher, ROB and code-table runs have not been repeated on
+them.
 
 Governor, ingress and LLR buffer
 --------------------------------
@@ -228,21 +236,21 @@ the governor have no RAM.
      - 0.6 GB
    * - ``btn_lbuf``
      - RX2
-     - -94.0 ps
-     - -11,609 ps
-     - 12,507
-     - 19,714.0
+     - 150.8 ps
+     - 0
+     - 12,565
+     - 19,719.2
      - 80
-     - 27 s
+     - 24 s
      - 0.2 GB
    * - ``btn_lbuf``
      - TRX
-     - 99.7 ps
+     - 151.2 ps
      - 0
-     - 6,199
-     - 19,170.9
+     - 6,252
+     - 19,174.2
      - 80
-     - 21 s
+     - 17 s
      - 0.2 GB
 
 The worst paths of the governor and the ingress start at inputs with 750 ps
@@ -256,22 +264,20 @@ of external delay:
   builds. The worst register path ends in ``fifo_err_r`` with 1,791.9 ps in
   RX2 (from ``state_r``) and 1,740.5 ps in TRX (from ``beat_r``).
 
-The RX2 build of ``btn_lbuf`` misses the clock by 94.0 ps. All 200 failing
-endpoints are write-address pins of the even bank (bits 0 and 2 to 5 of each
-of the 40 tiles). The path starts at ``i_wr_valid[0]``, passes the
-round-robin grant and the port select of slot and word, and ends in the
-adder for slot x 3 + word / 2. Two nets on it have no buffering in the
-netlist. The selected word bit is also bit 0 of the odd address and drives
-43 loads (673 ps), and each even address bit drives the 40 tiles (671 ps).
-The odd bank has no carry in its address (slot x 2 + word / 2) and keeps
-819.3 ps. With one port (TRX) the even write address has 232.7 ps.
+The first run of ``btn_lbuf`` missed the clock in RX2 by 94.0 ps (TNS
+-11,609 ps, area 19,714.0 um2, 99.7 ps in TRX). All 200 failing endpoints
+were write-address pins of the even bank. The path started at
+``i_wr_valid[0]``, passed the round-robin grant and the port select of slot
+and word, and ended in the adder for slot x 3 + word / 2, which drives the
+40 tiles. Two nets on it had no buffering, the selected word bit (43 loads,
+673 ps) and each even address bit (40 tiles, 671 ps).
 
-The other tight paths of the buffer have the same shape. The read enable of
-the odd bank is gated by ``i_rst_n`` in the wrapper and reaches the tiles
-through two AND gates that each drive about 40 loads without buffering
-(95.6 ps in RX2, 99.7 ps in TRX). The even read address has 284.9 ps.
-Inside the unit the worst register path runs from the write priority
-register to the even tiles with 536.4 ps. The RTL has not been changed. The
+We now form the even and odd write addresses of each port ahead of the
+grant, so the grant only selects one of them. Behaviour is unchanged. The
+rows above are from the runs after that change, which meet the clock with
+150.8 ps in RX2 and 151.2 ps in TRX. The worst path of both now runs from
+``i_rst_n``, which the wrapper uses to gate the read enable of the odd bank,
+through two AND gates that each drive about 40 tiles without buffering. The
 40-tile nets are only buffered at placement, which has not been run for
 these units.
 
