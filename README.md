@@ -182,3 +182,6 @@ Weaknesses found by review:
   Z = 4 with two slots only. eqy's sby strategy proves the partitions whose
   gold and gate netlists differ, and the others pass on our own comparison
   of the two netlists (see [doc/mutants.rst](doc/mutants.rst)).
+- The reset miter of `dv/mutants/miter.py` stops with a multiple-driver error
+  on `btn_csr`, where some registers take the name of an output port, so a
+  reset-value mutant there could not be proved with it.
