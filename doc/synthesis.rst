@@ -236,12 +236,12 @@ the governor have no RAM.
      - 0.6 GB
    * - ``btn_lbuf``
      - RX2
-     - 150.8 ps
+     - 116.0 ps
      - 0
-     - 12,565
-     - 19,719.2
+     - 12,667
+     - 19,729.7
      - 80
-     - 24 s
+     - 31 s
      - 0.2 GB
    * - ``btn_lbuf``
      - TRX
@@ -250,7 +250,7 @@ the governor have no RAM.
      - 6,252
      - 19,174.2
      - 80
-     - 17 s
+     - 20 s
      - 0.2 GB
 
 The worst paths of the governor and the ingress start at inputs with 750 ps
@@ -275,11 +275,16 @@ and word, and ended in the adder for slot x 3 + word / 2, which drives the
 We now form the even and odd write addresses of each port ahead of the
 grant, so the grant only selects one of them. Behaviour is unchanged. The
 rows above are from the runs after that change, which meet the clock with
-150.8 ps in RX2 and 151.2 ps in TRX. The worst path of both now runs from
-``i_rst_n``, which the wrapper uses to gate the read enable of the odd bank,
-through two AND gates that each drive about 40 tiles without buffering. The
-40-tile nets are only buffered at placement, which has not been run for
-these units.
+116.0 ps in RX2 and 151.2 ps in TRX. In RX2 the worst path still starts at a
+port's write valid, but it now passes only the grant and a buffer chain
+before bit 0 of the odd write address, a single AO21 cell that drives the 40
+tiles (1,309 ps). A first run of the same change, before the address
+arithmetic was moved into a shared function, gave 150.8 ps, so the figure
+moves by tens of picoseconds with the mapping of these nets. In TRX the
+worst path runs from ``i_rst_n``, which the wrapper uses to gate the read
+enable of the odd bank, through two AND gates that each drive about 40
+tiles. The 40-tile nets are only buffered at placement, which has not been
+run for these units.
 
 Statistics unit and register block
 -----------------------------------

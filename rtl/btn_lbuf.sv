@@ -254,17 +254,25 @@ module btn_lbuf
   logic [     WORD_W-1:0]                  even_rd_data;
   logic [     WORD_W-1:0]                  odd_rd_data;
 
+  function automatic logic [EVEN_ADDR_W-1:0] even_addr(input logic [SLOT_W-1:0] slot,
+                                                       input logic [1:0] pair);
+    return EVEN_ADDR_W'(slot) * EVEN_ADDR_W'(EVEN_WORDS) + EVEN_ADDR_W'(pair);
+  endfunction
+
+  function automatic logic [ODD_ADDR_W-1:0] odd_addr(input logic [SLOT_W-1:0] slot,
+                                                     input logic pair);
+    return ODD_ADDR_W'(slot) * ODD_ADDR_W'(ODD_WORDS) + ODD_ADDR_W'(pair);
+  endfunction
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_addr
-    assign port_even_addr[port] = EVEN_ADDR_W'(i_wr_slot[port]) * EVEN_ADDR_W'(EVEN_WORDS)
-                                + EVEN_ADDR_W'(i_wr_word[port][2:1]);
-    assign port_odd_addr[port]  = ODD_ADDR_W'(i_wr_slot[port]) * ODD_ADDR_W'(ODD_WORDS)
-                                + ODD_ADDR_W'(i_wr_word[port][1]);
+    assign port_even_addr[port] = even_addr(i_wr_slot[port], i_wr_word[port][2:1]);
+    assign port_odd_addr[port]  = odd_addr(i_wr_slot[port], i_wr_word[port][1]);
   end
 
   assign even_wr_addr = port_even_addr[wr_port];
-  assign odd_wr_addr = port_odd_addr[wr_port];
-  assign even_rd_addr = EVEN_ADDR_W'(i_rd_slot) * EVEN_ADDR_W'(EVEN_WORDS) + EVEN_ADDR_W'(i_rd_pair);
-  assign odd_rd_addr = ODD_ADDR_W'(i_rd_slot) * ODD_ADDR_W'(ODD_WORDS) + ODD_ADDR_W'(i_rd_pair[0]);
+  assign odd_wr_addr  = port_odd_addr[wr_port];
+  assign even_rd_addr = even_addr(i_rd_slot, i_rd_pair);
+  assign odd_rd_addr  = odd_addr(i_rd_slot, i_rd_pair[0]);
 
   btn_ram_1r1w #(
       .WIDTH(WORD_W),
