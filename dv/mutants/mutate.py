@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import collections
 import csv
 import hashlib
 import os
@@ -557,15 +558,14 @@ def netlist_blocks(path):
         match = re.match(r"module \\(gold|gate)\.", line)
         if match:
             current = match.group(1)
-            modules[current] = {}
+            modules[current] = collections.Counter()
             continue
         if current is None:
             continue
         if block is not None:
             block.append(line)
             if line == "end":
-                key = tuple(block)
-                modules[current][key] = modules[current].get(key, 0) + 1
+                modules[current][tuple(block)] += 1
                 block = None
             continue
         if line == "end":
@@ -578,8 +578,7 @@ def netlist_blocks(path):
             block = pending + [line]
             pending = []
         else:
-            key = tuple(pending + [line])
-            modules[current][key] = modules[current].get(key, 0) + 1
+            modules[current][tuple(pending + [line])] += 1
             pending = []
     return modules
 
@@ -638,6 +637,8 @@ def eqy_job(job, gold, gate, out, args, stop):
     if code != 0:
         return code
     names = partition_names(setup)
+    if names is None:
+        return 1
     changed = []
     for name in names:
         halves = netlist_blocks(setup / "partitions" / f"{name}.il")
