@@ -206,3 +206,116 @@ results.
        interval.
      - Top-level tests ``stat_mixed``, ``stat_stall`` and ``stat_meet``
        (a snapshot write in the cycle of a last egress beat).
+
+Fourth review: slot turnover
+----------------------------
+
+The governor target was missed because a core slot was held for about 20 to
+25 cycles beyond its iterations, through the load, the wait for unload
+arbitration and the unload. The revised plan gives each core a one-frame load
+stage and a one-frame result stage, so that a slot is held only for its
+iterations and one slot turn. The revision was read against the requirements
+and the plan before its design, with these results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 18
+     - Z = 4, M = 4, max_iter 8, bound 136. A frame staged in core 0 at
+       cycle 14 enters slot 0 only at cycle 132 and stops at about 261, so a
+       bound counted from the load end is broken. A slot that stops just
+       after another of its core also waits for the result stage.
+     - High
+     - The completion bound runs from the frame's entry into a slot to its
+       stop. The load-stage wait and the result-stage wait get bounds of
+       their own.
+     - Not yet run: the core completion proof and its SVA twin, with the two
+       wait bounds.
+   * - 19
+     - Rate 3/4 with a sink taking one beat in three. The ROB and the buffer
+       fill, and in the cycle after each ROB entry frees, dispatch is not
+       waiting on the ROB, so a rule that holds the limit only while dispatch
+       waits for a ROB entry lets the occupancy cross every step and cut most
+       frames while cores are idle.
+     - High
+     - A step is entered only in a cycle in which the stream's head frame has
+       a ROB entry available and no unparked core that the stream may load
+       has an empty stage or a free slot.
+     - Not yet run: top-level tests with a throttled sink and with a long
+       egress stall at rate 3/4, with no governor cut.
+   * - 20
+     - The slot budget counted one cycle of overhead as 0.1 mean iterations
+       at rate 3/4 (it is 0.025), and the rate 9/10 row used 14 cycles.
+     - Low
+     - Figures corrected. The rate 9/10 overhead is budgeted at 12 cycles or
+       less, so that full load holds with one core parked.
+     - ``make toptb-long`` and the reconfiguration run report the measured
+       overhead.
+   * - 21
+     - RX2 at rate 3/4 with both ports at full load. If stage loads are
+       checked against open slots, no stage is loaded at saturation, the
+       slot sits free through the load (about ten cycles) and the governor
+       never sees a full stage, so TREADY drops instead. If stage loads
+       ignore the reserves, stream 1's staged frames take the slots that
+       stream 0 frees, and stream 0 falls under its reserve while it waits.
+     - High
+     - A stream holds a core unit from its stage load until its frame leaves
+       the slot. Each unparked core has SLOTS + 1 units, the reserve is
+       checked at the stage load, and the core reports the stream of every
+       frame that leaves a slot.
+     - Not yet run: RX2 at rate 3/4 with both ports full and stream 1 at low
+       SNR, with and without a parked core.
+   * - 22
+     - A staged frame enters a slot only when a slot stops and the result
+       stage is free, so "the longest remaining run of its core's slots" is
+       no bound when every slot is done and the result stage waits behind
+       seven unloads. Slots that stop in consecutive owned cycles queue for
+       the result stage, and with lowest-slot-first one slot can wait
+       without bound. At the proof size only one slot can queue.
+     - Medium
+     - Done slots take the result stage in stop order and the ROB starts
+       unloads round robin over cores. The result-stage wait is at most
+       SLOTS unload rounds and the stage wait the earliest stop plus one
+       round.
+     - Not yet run: a formal bound with one core of four slots and a
+       top-level burst in which frames stop in consecutive owned cycles.
+   * - 23
+     - Rate 3/4 at 91% load. When no core has a free slot, a head frame sent
+       to any core with an empty stage can wait a whole run there, the ROB
+       window of a cap-8 frame grows by that wait, and at rate 9/10 just
+       after an unpark the latency reaches about 256 cycles.
+     - Medium
+     - When no core has a free slot, the frame goes to the core whose next
+       stop is nearest by its own bound, which each core exports from a
+       register.
+     - Not yet run: the long rate 3/4 run reports ROB-full stall cycles and
+       the largest stage wait, and the reconfiguration run the largest
+       latency.
+   * - 24
+     - The new frame's first P0 in the cycle of the old frame's last P4
+       either leaves the phase schedule or rotates by the old frame's
+       rotation records, meets the last write-back on the same column, and
+       needs the stop decision in the same cycle.
+     - Medium
+     - The stop decision is registered and the swap follows one cycle later,
+       after the last write-back. The new frame starts at the slot's next
+       owned P0, one slot turn (four cycles) after the stop.
+     - Not yet run: core unit frames back to back whose last and first
+       layers share columns with different shifts, with early termination
+       and a limit that changes at the stop.
+   * - 25
+     - CORE_STS reads parked while a result still waits in the result stage,
+       or when the park is written just after a dispatch decision for that
+       core.
+     - Low
+     - A core reads parked only when its park bit is set and it has no
+       decided load, no staged frame, no frame in a slot and no result
+       waiting.
+     - Not yet run: park in the cycle after a decision for that core, and
+       park with every slot free and the result stage full.
