@@ -15,6 +15,7 @@ package btn_pkg;
   localparam int COLS_PER_BEAT = 16;  // load and unload beats carry 16Z
   localparam int LOAD_BEATS = 3;
   localparam int UNLOAD_BEATS = 3;
+  localparam int UNLOAD_LATENCY = 3;  // unload start to first beat
   localparam int ROWS_PER_BEAT = 4;
   localparam int PUNCT_COLS = 2;
   localparam int SHIFT_W = 6;
@@ -45,6 +46,7 @@ package btn_pkg;
   localparam int SHORTEN_W = 11;
   localparam int FLIP_W = 12;
   localparam int TAG_W = 7;  // ROB entry number
+  localparam int STOP_W = 9;  // cycles to a slot's next stop, up to 4 x 10 x 8
   localparam int TUSER_IN_W = 1 + ENTRY_W;  // {stream, MCS entry}
   localparam int TUSER_CW_W = TUSER_IN_W + 1;  // {len_err, stream, MCS entry}
 
