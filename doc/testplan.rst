@@ -436,11 +436,18 @@ Register map
 The register map is written in three places: the register tables of
 ``doc/interface.rst``, the firmware header ``sw/btn_regs.h`` and the register
 constants of ``rtl/btn_pkg.sv``. ``dv/tests/test_regmap.py``, run by ``make
-model-test``, reads all three and the bench's own register lists, and fails
-on any address, field position, width, reset value or legal range that
-differs, on a line it cannot parse and on a header macro that nothing
-checks. It also compiles the header with gcc and g++ under ``-Wall -Wextra
--Werror``.
+model-test``, compiles the header with gcc and g++ under ``-Wall -Wextra
+-Werror``. It then pairs each header macro with the package constants it must
+equal (addresses, array strides, field positions and widths, reset words,
+sizes and MCS entry words), prints both sides from a C program and from a
+small Verilator module that imports the package, and fails on any pair that
+differs. Every header macro and every ``REG_`` constant of the package must
+appear in a pair.
+
+The register tables of ``doc/interface.rst`` and the bench's own register
+lists in ``dv/top/gen_top.py`` are compared with neither. A table that
+drifts from the RTL is caught only where a top-level test reads or writes
+the register it describes.
 
 Known failures
 --------------
