@@ -7,7 +7,9 @@ builds of the core and encoder testbenches, the statistics and register
 benches and the two Z = 16 top-level configurations (``trx_z16`` and
 ``rx2_z16``) are built with ``--coverage-line --coverage-user``, and every run
 writes its own data file. ``make coverage`` merges the files with
-``verilator_coverage`` and counts the points that fall in ``rtl/``.
+``verilator_coverage``, keeps the points that fall in ``rtl/`` and fails
+when a total that the tool prints for them is under 90% or a cover point of
+the test plan is missed.
 
 The other builds stay plain:
 
@@ -39,16 +41,15 @@ counts it.
   operator has a ``cond_then`` and a ``cond_else`` point. A case item is a
   line point only.
 
-Verilator already sums the instances of a module within one build (the eight
-cores appear as ``g_core[*]``). The report also merges across builds and
-testbenches, by file, line, column, type and comment, so a point is hit when
-any build reached it. The annotated sources do not apply the exclusion list,
-so they also mark the excluded points that were never reached.
-
-Continuous assignments, port connections and instances carry no point, so
-logic written as ``assign`` statements is outside the figure. Cover
-properties (type ``user``) are not counted in the figure either. They feed
-the cover points below.
+Continuous assignments, port connections and instances carry no line point.
+A conditional operator in an ``assign`` statement does carry its
+``cond_then`` and ``cond_else`` branch points, so only the plain assignments
+(arithmetic, logic operators, concatenations and selects) are outside the
+figure. Verilator 5.052 can count those in part with ``--coverage-expr``,
+which places a point on each term of a one-bit logic expression, but not
+with ``--coverage-line``. We do not build with it. Cover properties (type
+``user``) are not counted in the figure either. They feed the cover points
+below.
 
 Running
 -------
@@ -79,25 +80,43 @@ missing bind target and would read the other statistics bench's binary. The
 ``init_states`` test runs its simulator once per initial state, and only the
 last run's file is kept.
 
-``dv/coverage/report.py`` writes its results to ``BUILD_DIR/coverage``:
+``make coverage`` writes the list of runs (each data file and its
+simulator) from the Makefile's test lists, so a test added to a list joins
+the figure without an edit elsewhere. ``dv/coverage/report.py`` then works
+in ``BUILD_DIR/coverage`` in these steps:
+
+1. ``verilator_coverage --write merged.dat`` merges every data file.
+2. The script keeps the line and branch points of ``rtl/`` outside the
+   exclusions and writes them to ``rtl_points.dat``. It sets the hierarchy
+   and page fields of each point to the module name without its parameter
+   suffix, so the tool adds up one source point over every instance,
+   parameter set and testbench. Without this the tool counts a point once
+   per instance path and build, and a point that the core bench reaches but
+   a top-level build does not would count as half covered.
+3. ``verilator_coverage --write rtl.dat --write-info rtl.info`` merges the
+   points of each module, ``--report summary,hier`` prints the totals and
+   the figures per module, and ``--annotate annotated --annotate-min 1``
+   writes the sources with every unhit point marked by ``%``.
+4. The script checks the cover points.
 
 ==================  ===========================================================
 File                Contents
 ==================  ===========================================================
-``report.txt``      Lines and branches per file and in total, the exclusions
+``report.txt``      The tool's totals and figures per module, the exclusions
                     used and every cover point, as printed
-``missed.txt``      Every unhit point that counts, by file, line, type and
-                    comment
-``merged.dat``      The merged data, for ``verilator_coverage``
-``merged.info``     The same in lcov format (``genhtml`` reads it)
-``annotated/``      Sources annotated by ``verilator_coverage``
+``merged.dat``      Every point of every run, merged by ``verilator_coverage``
+``rtl.dat``         The RTL's line and branch points that count
+``rtl.info``        The same in lcov format (``genhtml`` reads it)
+``annotated/``      RTL sources annotated by ``verilator_coverage``
 ==================  ===========================================================
 
-The target fails when a listed data file is missing, is older than its
-simulator or cannot be parsed, when no RTL point is found, or when an
-exclusion entry does not match its file. A total under 90% is printed with
-the worst files and does not fail the target, and neither does a missed cover
-point.
+The target fails when the line or branch total that ``verilator_coverage``
+prints for ``rtl.dat`` is under 90%, when a cover point is missed, when a
+listed data file is missing or older than its simulator, when a line of the
+merged data cannot be parsed, when the tool fails or prints no total, and
+when an exclusion entry matches no line. The annotation also prints the
+share of source lines whose points are all hit, which is not part of the
+verdict.
 
 Exclusions
 ----------
@@ -107,8 +126,8 @@ separated by ``|``: a file or a file pattern, the text of the first line, the
 last line's text or a line count, and the reason. The lines are found by
 their text, so an edit elsewhere in the file never moves an exclusion. A
 single file must hold the first line exactly once. Every point whose line
-falls in a range is dropped from the figure, and the report prints an entry
-that matches no point.
+falls in a range is dropped from the figure, and the report prints the number
+of points that each entry dropped.
 
 Code that must not be instrumented at all is marked in the RTL with
 ``// verilator coverage_off`` and ``// verilator coverage_on``. Every such
@@ -163,7 +182,8 @@ check a line. A cover point with several lines is hit when every check holds.
 - ``pass CONFIG/TEST ...`` holds when each test's log shows it passed.
 - ``figure CONFIG/TEST NAME OP VALUE`` holds when the test passed and printed
   ``FIGURE NAME`` with a value that is ``>``, ``>=`` or ``==`` to VALUE, or
-  that matches the regular expression VALUE for ``~``.
+  that matches the regular expression VALUE for ``~``. When a test prints
+  the same figure more than once, the last value counts.
 - ``cover LABEL`` holds when the cover property of that label was hit.
 
 The cover properties are in ``dv/coverage/btn_cov_top.sv``, which
@@ -204,7 +224,8 @@ The six tests are ``rates``, ``rates_noet``, ``dispatch_stall``,
 within the noise of the shared machine. ``init_states`` starts its simulator
 200 times, and every start of a coverage build registers its points and
 every exit writes them, which costs about 0.6 s a run. The ``rx2_z16``
-coverage build took 676 s of CPU time. The report itself takes about 3 s.
+coverage build took 676 s of CPU time. ``make coverage`` itself takes about
+6 s once the runs exist.
 
 Lower C++ optimisation does not pay for the unit builds. On the coverage
 build of the core testbench at Z = 16 with four slots, ``OPT_FAST=-O0`` cut
@@ -220,44 +241,42 @@ by CPU time on eight cores, so we expect about three minutes more wall time.
 Results
 -------
 
-The figures below are from ``make coverage`` within one run of ``.ci/run``
-on a clean clone, over 144 data files (the Z = 16 core and encoder sets, the
-statistics and register runs, and the ``trx_z16`` and ``rx2_z16`` lists of
-``toptb-test`` and ``toptb-sched``), with 72 points excluded by 8 entries.
-Every run passed.
+We ran the Z = 16 coverage builds of every suite and their test lists on
+this machine (109 top-level tests, 16 core sets, 7 encoder sets and 12
+statistics and register runs, every one passed) and then ``make coverage``.
+It read 144 data files and excluded 190 points by 7 of the 8 entries (the
+``coverage_off`` entry has no point to drop). Every module of ``rtl/`` reached
+100% of its line and branch points, and all 29 cover points were hit.
 
-======  ====================  ====================
-Unit    Lines                 Branches
-======  ====================  ====================
-core    104 of 104 (100%)     114 of 114 (100%)
-csr     53 of 53 (100%)       96 of 96 (100%)
-ctab    82 of 82 (100%)       88 of 88 (100%)
-disp    45 of 45 (100%)       74 of 74 (100%)
-enc     66 of 66 (100%)       100 of 100 (100%)
-gov     9 of 9 (100%)         6 of 6 (100%)
-ing     58 of 58 (100%)       98 of 98 (100%)
-lbuf    21 of 21 (100%)       38 of 38 (100%)
-ram     5 of 5 (100%)         16 of 16 (100%)
-rob     56 of 56 (100%)       82 of 82 (100%)
-stat    35 of 35 (100%)       52 of 52 (100%)
-top     4 of 4 (100%)         4 of 4 (100%)
-Total   538 of 538 (100%)     768 of 768 (100%)
-======  ====================  ====================
+The first row below is the verdict of ``make coverage``. The other rows are
+``verilator_coverage --report summary`` over files of the same run:
+``merged.dat`` as the tool merged it, the RTL points after the exclusions
+but with their instance paths kept, and ``rtl.dat`` rebuilt with the
+``coverage_off`` entry as the only exclusion.
 
-Every one of the 26 cover points was hit, and every line and branch point
-was reached. The arm of the weighted round robin in ``btn_disp`` that keeps
-the same stream for a second dispatch is reached by ``wrr_share``, the only
-test with a weight above 1.
+===============================================  ===================  ===================
+Points counted                                   Lines                Branches
+===============================================  ===================  ===================
+RTL after exclusions, one per source point       540 of 540 (100%)    768 of 768 (100%)
+RTL without exclusions, one per source point     566 of 572 (99.0%)   802 of 808 (99.3%)
+RTL after exclusions, one per instance path      1,233 of 1,234       1,783 of 1,812
+and build                                        (99.9%)              (98.4%)
+Every point of every build                       1,907 of 2,016       2,582 of 2,938
+                                                 (94.6%)              (87.9%)
+===============================================  ===================  ===================
 
-The two ingress points that earlier runs missed are reached by
-``abort_tail`` and ``abort_held`` on both builds. Both need an ING_ABORT
-while beats of the aborted frame still wait in the ingress. In ``abort`` the
-beats have drained long before the write, so the new tests send a frame that
-ends after one beat first, and the aborted frame's beats wait while the word
-builder writes its four zero words. In ``abort_tail`` two or three beats were sent, and the last ones are
-still in the port's FIFO (``close_tail`` in ``btn_ing``, four times a port).
-In ``abort_held`` one beat was sent, and it sits in the word builder's input
-register without being taken (the ``i_close`` arm of ``btn_ing_align`` that
-keeps the beat, three times a port). The tests place the write right after
-the last beat is accepted and cannot see the wait from the ports, so only
-this report shows that the abort met it.
+The last row is the total that ``verilator_coverage`` prints for the merged
+data as it stands. It counts the testbenches, the assertion and cover
+modules and Verilator's own ``std`` package along with the RTL, so its
+branch figure is under 90% while the RTL's is not. It does not decide the
+target.
+
+Some points hang on a single test. We left runs out of the same data to
+find two of them. Without ``wrr_share``, the only test with a weight above
+1, ``btn_disp`` misses the arm of the weighted round robin that keeps the
+same stream for a second dispatch (73 of 74 branches). Without ``abort_tail``
+and ``abort_held``, ``btn_ing`` and ``btn_ing_align`` each miss one branch,
+the abort that meets beats still waiting in the port or the word builder.
+The tests place the ING_ABORT write right after the last beat is accepted
+and cannot see the wait from the ports, so only this report shows that the
+abort met it.
