@@ -96,7 +96,8 @@ in ``BUILD_DIR/coverage`` in these steps:
 3. ``verilator_coverage --write rtl.dat --write-info rtl.info`` merges the
    points of each module, ``--report summary,hier`` prints the totals and
    the figures per module, and ``--annotate annotated --annotate-min 1``
-   writes the sources with every unhit point marked by ``%``.
+   writes the sources that have an unhit point, each such line marked by
+   ``%``.
 4. The script checks the cover points.
 
 ==================  ===========================================================
@@ -107,7 +108,8 @@ File                Contents
 ``merged.dat``      Every point of every run, merged by ``verilator_coverage``
 ``rtl.dat``         The RTL's line and branch points that count
 ``rtl.info``        The same in lcov format (``genhtml`` reads it)
-``annotated/``      RTL sources annotated by ``verilator_coverage``
+``annotated/``      Every RTL source with an unhit point, annotated by
+                    ``verilator_coverage`` (empty when every point is hit)
 ==================  ===========================================================
 
 The target fails when the line or branch total that ``verilator_coverage``

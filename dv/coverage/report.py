@@ -1,6 +1,7 @@
 import argparse
 import os
 import re
+import shutil
 import subprocess
 import sys
 from collections import defaultdict
@@ -190,6 +191,7 @@ def main():
     user, excluded = split_rtl_points(out / "merged.dat", entries, out / "rtl_points.dat")
     tool("--write", out / "rtl.dat", "--write-info", out / "rtl.info", out / "rtl_points.dat")
     summary = tool("--report", "summary,hier", out / "rtl.dat")
+    shutil.rmtree(out / "annotated", ignore_errors=True)
     annotation = tool("--annotate", out / "annotated", "--annotate-min", 1, out / "rtl.dat")
 
     # The tool prints the hierarchy and the design units alike, so one is kept
@@ -219,7 +221,9 @@ def main():
         report.append(f"  {'hit ' if hit else 'MISS'} {name:24} "
                       + ", ".join(text for _, text in results))
 
-    below = [kind for kind in ("line", "branch") if totals[kind][0] < args.target]
+    # The counts decide, because the printed percentage is rounded
+    below = [kind for kind, (_, hit, count) in totals.items()
+             if not count or hit * 100 < args.target * count]
     report.append("")
     report.append(f"coverage: lines {totals['line'][0]:.1f}% ({totals['line'][1]} of "
                   f"{totals['line'][2]}), branches {totals['branch'][0]:.1f}% "
