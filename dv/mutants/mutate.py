@@ -76,7 +76,7 @@ UNIT_TESTS = {
     "ctab": "top:trx_z16_c2:regs",
     "ing": "top:trx_z16_c2:len_err",
     "enc": "top:trx_z16_c2:enc_rates+enc_bp",
-    "gov": "top:trx_z16_c2:gov_load+gov_overload+gov_stall",
+    "gov": "top:trx_z16_c2:gov_overload+gov_hyst",
 }
 
 
@@ -390,7 +390,7 @@ def run(args):
         results = [(row, *job.result()) for row, job in row_jobs]
 
     for key, verdict in base.items():
-        print(f"baseline {bases[key]}: {'passed' if verdict == 'survived' else verdict}")
+        print(f"baseline {bases[key]}: {({'survived': 'passed', 'killed': 'failed'}).get(verdict, verdict)}")
     counts = {}
     for row, verdict, seconds in results:
         suite, config, *rest = row["test"].split(":")

@@ -212,6 +212,46 @@ def t_gov_inflight(tb):
     tb.end()
 
 
+def t_gov_hyst(tb):
+    """Step 0 entered at T0 and left only once the occupancy plus H is below T0.
+
+    Six frames wait in the buffer behind parked cores, so the occupancy stays
+    at 6 while GOV_THR0 is moved around it with H = 2.
+    """
+    one_code(tb)
+    every = all_cores(tb)
+    tb.write(CORE_PARK, every)
+    tb.poll(CORE_STS, every, 0xFF, 4000)
+    tb.write(GOV_LIM[0], gov_lim(l0=3, hyst=2))
+    tb.write(GOV_THR[0], gov_thr(4))
+    tb.hold(0)
+    awgn_block(tb, 0, 6, 5.0)
+    tb.release(0)
+    tb.wait_sent(0)
+    tb.poll(LBUF_OCC, 6, 0x1F, 4000)
+    tb.idle(4)
+    tb.read(GOV_STS, 3, 0xF)
+
+    # occupancy 6 and H = 2 against T0 of 7, 8 and 9, then back to 6
+    tb.note("threshold moved above the occupancy")
+    for threshold, limit in ((7, 3), (8, 3), (9, 8), (7, 8), (6, 3)):
+        tb.write(GOV_THR[0], gov_thr(threshold))
+        tb.idle(4)
+        tb.read(GOV_STS, limit, 0xF)
+
+    tb.note("no hysteresis")
+    tb.write(GOV_LIM[0], gov_lim(l0=3, hyst=0))
+    tb.write(GOV_THR[0], gov_thr(7))
+    tb.idle(4)
+    tb.read(GOV_STS, 8, 0xF)
+
+    # The frames run at the full limit, so each result is the plain model's
+    tb.write(GOV_THR[0], 0)
+    tb.write(CORE_PARK, 0)
+    tb.poll(CORE_STS, 0, 0xFF, 200)
+    tb.end(100000)
+
+
 def t_gov_stall(tb, frames=None):
     """The 3.5-iteration point at full load: egress stalls of 300 and 600 cycles leave the limit at 8.
 
@@ -580,6 +620,7 @@ SCHED_TESTS = {
     "gov_overload": t_gov_overload,
     "gov_inflight": t_gov_inflight,
     "gov_stall": t_gov_stall,
+    "gov_hyst": t_gov_hyst,
     "gov_rx2_mix": t_gov_rx2_mix,
     "wrr_share": t_wrr_share,
     "rsv_park": t_rsv_park,

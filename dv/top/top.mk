@@ -135,7 +135,7 @@ toptb-run:
 # These need the governor, weighted round robin and reserves. Each list less
 # its known failures runs ahead of toptb-test.
 TOPTB_SCHED16_TESTS := gov_load gov_overload gov_stall park_oldest park_all reconfig commit_full
-TOPTB_SCHED_TRX_ONLY := gov_inflight
+TOPTB_SCHED_TRX_ONLY := gov_inflight gov_hyst
 TOPTB_SCHED_RX2_ONLY := gov_rx2_mix wrr_share rsv_park mixed_core
 TOPTB_SCHED64_TESTS := gov_load
 TOPTB_SCHED_TRX16_FAIL ?=
