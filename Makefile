@@ -84,9 +84,8 @@ elab-%:
 	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p '$(elab_script)'
 
 # MUTANTS
-# The rows marked ci=yes run in ci (the statistics rows stay out, see README). Included
-# ahead of the suites, because the top-level rules find their own file as the
-# last one read.
+# The rows marked ci=yes run in ci. Included ahead of the suites, because the
+# top-level rules find their own file as the last one read.
 include dv/mutants/mutants.mk
 
 # FORMAL

@@ -266,7 +266,7 @@ def call(command, cwd, log, limit, cache=None):
     env.setdefault("TMPDIR", "/tmp")
 
     # Verilator's makefile compiles through ccache when OBJCACHE names it, so a
-    # row compiles only the modules that its fault changed
+    # row compiles only the C++ files that its fault changed
     if cache and shutil.which("ccache"):
         env.update(OBJCACHE="ccache", CCACHE_DIR=str(cache),
                    CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
@@ -284,24 +284,24 @@ def call(command, cwd, log, limit, cache=None):
 
 
 def commands(suite, config, names, out, args):
-    """The build and test commands of a quick test, each as (command, folder)."""
+    """The build command, the test command and the test's folder in the tree."""
     python = sys.executable
     if suite == "core":
         z, slots = re.fullmatch(r"z(\d+)_s(\d+)", config).groups()
         make = ["make", "-f", "dv/core/core.mk", f"CORE_ZS={z}", f"CORE_SLOTS={slots}",
                 f"CORE_BUILD={out / 'coretb'}", f"CORE_JOBS={args.build_jobs}"]
         sets = [] if names == ["all"] else ["CORE_SETS=" + " ".join(names)]
-        return (make + ["core-build"], None), (make + sets + ["core-test"], None)
+        return make + ["core-build"], make + sets + ["core-test"], "."
     if suite == "stat":
         sims = {build: out / "stat" / build / "obj" / "btn_stat_tb" for build in config.split("_")}
         build = ["make", "-f", "dv/stat/stat.mk", f"STAT_BUILD={out / 'stat'}",
                  f"STAT_JOBS={args.build_jobs}"] + list(map(str, sims.values()))
         test = [python, "dv/stat/stat_test.py", "--build-dir", str(out / "stat" / "runs")]
-        return (build, None), (test + [f"--sim={b}={sim}" for b, sim in sims.items()], None)
+        return build, test + [f"--sim={b}={sim}" for b, sim in sims.items()], "."
     build = ["make", "-f", "dv/top/top.mk", f"TOPTB_BUILD={out / 'toptb'}",
              f"TOPTB_JOBS={args.build_jobs}", str(out / "toptb" / config / "obj" / "btn_top_tb")]
     test = [python, "top_tests.py", "--build-dir", str(out / "toptb"), "--run", config] + names
-    return (build, None), (test, "dv/top")
+    return build, test, "dv/top"
 
 
 def run_test(name, test, row, args):
@@ -320,21 +320,24 @@ def run_test(name, test, row, args):
     if suite == "eqy":
         copy_tree(out / "gold")
         proof = PROOFS / f"{config}.eqy"
-        code = call(["eqy", "-f", "-j", str(args.build_jobs), "-d", "eqy", str(proof)], out, log,
+        code = call(["eqy", "-f", "-j", str(args.proof_jobs), "-d", "eqy", str(proof)], out, log,
                     args.run_timeout)
-        status = out / "eqy" / "status"
-        passed = code == 0 and status.exists() and status.read_text().split()[:1] == ["PASS"]
+        summary = out / "eqy" / "logfile.txt"
+        passed = code == 0 and summary.exists() and "DONE (PASS, rc=0)" in summary.read_text()
         return "timeout" if code is None else "equivalent" if passed else "unproved"
 
     if suite == "core":
         vectors = out / "coretb" / "vec"
         vectors.parent.mkdir(parents=True)
         vectors.symlink_to(args.build / "vectors" / "vec")
-    (build, _), (check, folder) = commands(suite, config, rest[0].split("+"), out, args)
+    build, check, folder = commands(suite, config, rest[0].split("+"), out, args)
+
+    # One C++ file per module, so that a fault leaves most files unchanged
+    build.append("VERILATOR=verilator --output-groups 0")
     code = call(build, tree, log, args.build_timeout, args.build / "ccache")
     if code is None or code != 0:
         return "timeout" if code is None else "nobuild"
-    code = call(check, tree / folder if folder else tree, log, args.run_timeout)
+    code = call(check, tree / folder, log, args.run_timeout)
     if not args.keep:
         for objects in out.glob("*/*/obj"):
             shutil.rmtree(objects)
@@ -385,12 +388,14 @@ def run(args):
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         base_jobs = {key: pool.submit(timed, "base_" + key.replace(":", "_"), test, None, args)
                      for key, test in bases.items()}
-        row_jobs = [(row, pool.submit(timed, f"m{row['id']}", row["test"], row, args)) for row in rows]
+        row_jobs = [(row, pool.submit(timed, f"m{row['id']}", row["test"], row, args))
+                    for row in rows]
         base = {key: job.result()[0] for key, job in base_jobs.items()}
         results = [(row, *job.result()) for row, job in row_jobs]
 
     for key, verdict in base.items():
-        print(f"baseline {bases[key]}: {({'survived': 'passed', 'killed': 'failed'}).get(verdict, verdict)}")
+        state = {"survived": "passed", "killed": "failed"}.get(verdict, verdict)
+        print(f"baseline {bases[key]}: {state}")
     counts = {}
     for row, verdict, seconds in results:
         suite, config, *rest = row["test"].split(":")
@@ -431,13 +436,16 @@ def main():
     p_run.add_argument("--all", action="store_true", help="rows outside CI too")
     p_run.add_argument("--only", nargs="+", metavar="ID")
     p_run.add_argument("--keep", action="store_true", help="keep the simulator objects")
-    for option, value in (("jobs", 2), ("build-jobs", 1), ("build-timeout", 1800), ("run-timeout", 600)):
+    limits = (("jobs", 2), ("build-jobs", 1), ("proof-jobs", 2), ("build-timeout", 1800),
+              ("run-timeout", 600))
+    for option, value in limits:
         p_run.add_argument(f"--{option}", type=int, default=value)
     args = parser.parse_args()
 
     if args.command == "apply":
         copy_tree(args.tree)
-        return 0 if apply_row(args.tree, next(row for row in read_table(args.table) if row["id"] == args.id)) else 1
+        row = next(row for row in read_table(args.table) if row["id"] == args.id)
+        return 0 if apply_row(args.tree, row) else 1
     return {"draw": draw, "lines": list_lines, "run": run}[args.command](args)
 
 
