@@ -1,16 +1,18 @@
 Mutation testing
 ================
 
-We check the unit tests by planting one-line faults in the RTL and running
-each against the test that should catch it. The faults are deliberate test
-bugs. Each one is written into a copy of the tree under the build folder,
-and the design never carries a switch for them.
+We check the tests by planting one-line faults in the RTL and running each
+against the test that should catch it. The faults are deliberate test bugs.
+Each one is written into a copy of the tree under the build folder, and the
+design never carries a switch for them.
 
-The faults are kept in ``dv/mutants/table.csv``, one row each, and
-``dv/mutants/mutate.py`` draws, applies and runs them. The table is
-committed before its rows are first run. A row leaves the table only when
-its line is gone from the RTL or the fault does not build, and a later draw
-only adds rows.
+The faults are kept in ``dv/mutants/table.csv``, one row each.
+``dv/mutants/mutate.py`` draws rows, writes a row into a copy of the tree
+and runs the row's test there. The verdict is taken from the exit status of
+the suite's own test runner or from eqy's own verdict, and the script has no
+checking logic of its own. The table is committed before its rows are first
+run. A row leaves the table only when its line is gone from the RTL or the
+fault does not build, and a later draw only adds rows.
 
 Table
 -----
@@ -27,7 +29,7 @@ operator   Name of the fault operator.
 old        The line as drawn, without indentation.
 new        The line with the fault.
 test       The test that must fail, as ``suite:config:names``.
-ci         ``yes`` once the unit's own tests pass, so CI runs the row.
+ci         ``yes`` once the row has been run and caught, so CI runs it.
 waiver     Reason the row may survive, empty for every other row.
 =========  ================================================================
 
@@ -35,25 +37,22 @@ A test is one of these:
 
 - ``core:z16_s4:all`` (every set of the core testbench, built at Z = 16 with
   four slots) or ``core:z16_s2:limit+reset`` (named sets).
-- ``top:trx_z16:rates`` (top-level tests, joined by ``+``).
+- ``top:trx_z16_c2:rates`` (top-level tests, joined by ``+``).
 - ``stat:trx_rx2:all`` (the statistics unit testbench of ``dv/stat``, built
   for the builds named in the middle field and run on its runner's own
   seeds). This suite takes ``all`` only.
-- ``eqy:Z=4`` (an equivalence proof at the given parameters, see below).
-- ``miter:COUNTERS=12,INC_W=12,DEPTH=16`` (a proof from reset at the given
-  parameters, see below). Parameter sets joined by ``;`` are proved one
-  after the other, and each must pass.
+- ``eqy:25`` (the equivalence proof ``dv/mutants/proofs/25.eqy``).
 
 Drawing
 -------
 
-``mutate.py draw --seed S --count N --ci UNITS`` appends N rows, half of
-them control logic. The candidate lines come from every ``rtl/btn_*.sv``
-except the packages, the RAM wrappers and the build tops ``btn_trx`` and
-``btn_rx2``. A candidate line holds logic: it is not blank, a comment, a
-declaration, a loop header, the reset test ``if (!i_rst_n)``, a tie-off to a
-constant or part of the assertion section at the end of the module, and it
-reads at least one signal.
+``mutate.py draw --seed S --count N`` appends N rows, half of them control
+logic, and ``--units`` limits the draw to the named units. The candidate
+lines come from every ``rtl/btn_*.sv`` except the packages, the RAM wrappers
+and the build tops ``btn_trx`` and ``btn_rx2``. A candidate line holds
+logic: it is not blank, a comment, a declaration, a loop header, the reset
+test ``if (!i_rst_n)``, a tie-off to a constant or part of the assertion
+section at the end of the module.
 
 A statement is control logic when it is an ``if`` or ``case`` condition, or
 when the signal or port that it assigns has one of the control words of
@@ -61,18 +60,18 @@ when the signal or port that it assigns has one of the control words of
 others). Every other statement is datapath, and each line of a statement
 takes its kind.
 
-A row whose line is gone is replaced by a draw of one row of the same kind
+The control lines and the datapath lines are each put through ``shuf -n``
+with a byte stream made from the seed, so a seed and an unchanged RTL give
+the same draw. Lines already in the table are left out of a later draw. A
+row whose line is gone is replaced by a draw of one row of the same kind
 (``--kind control`` or ``--kind data``). Row 10 left the table this way, when
 a fix changed its line, and row 31 took its place. Row 8 left when the
 dispatcher was rebuilt for the dispatch policy, and row 38 took its place.
 
-The control lines and the datapath lines are each put through ``shuf -n``
-with a byte stream made from the seed, so a seed and an unchanged RTL give
-the same draw. Lines already in the table are left out of a later draw.
-
 Each drawn line gets the first operator of this list that matches it, on its
-first match. Matches inside a range select or inside a group of constants
-only are passed over, because they change elaboration rather than logic.
+first match that reads a signal. Matches inside a range select or inside a
+group of constants only are passed over, because they change elaboration
+rather than logic.
 
 ============  ==================
 Operator      Fault
@@ -95,18 +94,23 @@ one_to_zero   ``1'b1`` to ``1'b0``
 zero_to_one   ``1'b0`` to ``1'b1``
 ============  ==================
 
-``mutate.py lines`` lists every candidate with its kind and fault.
+``mutate.py lines`` lists every candidate with its kind and fault, and
+``mutate.py apply ID FOLDER`` writes one row into a fresh copy of the tree
+for a run by hand. A new row starts with ``ci`` set to ``no``, and the
+column is set to ``yes`` in the table once the row has been run and caught.
 
 Running
 -------
 
-``make mutants`` runs the rows with ``ci`` set to ``yes``, four at a time,
-and ``make mutants-all`` runs every row. The output goes under
-``build/mutants``. Each row gets its own copy of the tree with the fault
-written in, builds its test there through the suite's own makefile and runs
-it with a wall-clock limit. Every suite and configuration that the rows use
-is also built and run once on the unchanged tree. A failure counts as a kill
-only where that baseline passes.
+``make mutants`` runs the rows with ``ci`` set to ``yes`` and ``make
+mutants-all`` runs every row, ``MUTANTS_JOBS`` at a time. The output goes
+under ``build/mutants``. Each row gets its own copy of the tree with the
+fault written in, builds its test there through the suite's own makefile and
+runs it with a wall-clock limit (30 minutes to build, 10 minutes to run or
+to prove). eqy proves two partitions at a time.
+Every suite and configuration that the rows use is also built and run once
+on the unchanged tree, and a failure counts as a kill only where that
+baseline passes.
 
 ==========  ===========================================================
 Verdict     Meaning
@@ -114,172 +118,120 @@ Verdict     Meaning
 killed      The test failed, including by its cycle watchdog or an
             assertion.
 survived    The test passed with the fault in place.
-equivalent  eqy or the miter proved the faulty module equal to the
-            original.
-unproved    The proof failed or ended undecided.
+waived      The row survived or its proof failed, and it carries a
+            waiver.
+equivalent  eqy reported PASS.
+unproved    eqy did not report PASS.
 gone        The old text is no longer in the file. A line that only
             moved is found by its text and still runs.
 nobuild     The fault does not build.
-timeout     The build or the run went past its wall-clock limit.
+timeout     The build, the run or the proof went past its limit.
 baseline    The test fails on the unchanged tree too.
 ==========  ===========================================================
 
-The target passes only when every row selected is killed or equivalent,
-except for waived rows, and it passes with nothing run while no unit has
-joined CI. A row that is gone or does not build must leave the
-table, and a time-out or a failing baseline fails the target, because the
-row was not run. No more than two rows may carry a waiver.
-
-Builds
-------
-
-Every row builds its simulator through its suite's own makefile, with
-``mutate.py verilate`` in place of Verilator. That command verilates the
-row's copy in full and then compiles only the C++ files that differ from its
-baseline's, taking the baseline's objects for the rest. A row therefore waits
-until the baseline of its configuration is built, and the baseline objects
-are deleted only after the last row.
-
-Every baseline is started before any row, the top-level ones first because
-they take longest, then the others by their number of rows. The proof rows
-need no baseline and queue next. The other rows queue in the opposite
-order of their baselines, so the rows of the quick baselines run while the
-top-level baselines still build. A waiting row holds one of the
-``MUTANTS_JOBS`` workers.
-
-Before the comparison, the row's own folder name is replaced by the
-baseline's in every generated file, because Verilator writes absolute source
-paths into its messages. A message printed by a reused object will therefore
-name the baseline's copy of the file, which holds the same text. Matching
-files are given the baseline's time stamps, so make's own dependency check
-decides what is compiled again, and a changed header still rebuilds every
-object that includes it. Verilator is run with ``--output-groups 0`` so that
-each module keeps its own files.
-
-``mutate.py run --full-builds`` compiles every row in full, as before.
-
-We timed ``make mutants`` on the 33 CI rows before and after the change,
-both with ``MUTANTS_JOBS=4`` and ``MUTANTS_ARGS=--build-jobs 1`` on the
-shared eight-core machine.
-
-======================================  =======  ======================
-Run                                     Wall     CPU (user and system)
-======================================  =======  ======================
-Every row compiled in full              1,531 s  4,913 s
-Baseline objects reused                 593 s    1,846 s
-======================================  =======  ======================
-
-Both runs gave the same verdict and the same failing tests for every row.
-With reuse a top-level row builds in 19 s to 46 s instead of 140 s to 200 s,
-and a core row in 18 s to 31 s instead of about 95 s. The four baselines
-take 509 s of build time between them. Rows 2 and 4 were still compiled in
-full (about 195 s each), because their faults change the temporaries that
-Verilator declares in the class headers, and every file includes those.
+The target passes only when every row selected is killed, equivalent or
+waived, and no more than two rows carry a waiver. A row that is gone or does
+not build must leave the table, and a time-out or a failing baseline fails
+the target, because the row was not run.
 
 The suite makefiles compile Verilator's hot code (``OPT_FAST``) at ``-O1``
 instead of its default ``-Os``, and every row takes this from the makefile
 of its suite. The C++ of the core testbench at Z = 16 with four slots took
 118 s of CPU to compile at ``-Os`` and 82 s at ``-O1``, and its seven sets
 ran in 7.8 s and 5.9 s. ``-O0`` does not pay. The same compile took 85 s,
-and the sets ran in 38 s. Earlier, a full TRX build at Z = 16 with two cores
-took 110 s of CPU at ``-O0`` instead of 158 s at ``-Os``, but ``rates``,
-``regs`` and ``enc_rates`` ran in 18 s instead of 7 s.
+and the sets ran in 38 s.
 
-Rows 11, 13, 18, 22 and 36 with their five baselines, run with
-``MUTANTS_JOBS=2``, took 684 s of CPU at ``-O1`` and 702 s at ``-Os``, so
-the mutant builds gain little. Both runs gave the same verdicts and the same
-failing tests. The baselines built in 24 s to 99 s and the rows in 10 s to
-26 s.
+The baselines are queued ahead of the rows. When ``ccache`` is installed,
+every build compiles through it (Verilator's ``OBJCACHE``) with its cache in
+``build/mutants/ccache``, so a row compiles only the C++ files that its fault
+changed. Without ``ccache`` every row compiles in full.
+
+Results
+-------
+
+``make mutants MUTANTS_JOBS=2`` on this machine, shared with other jobs at a
+load of about 22 on eight cores, ran the 40 CI rows and their five baselines
+in 2,780 s. 37 rows were killed, rows 19 and 34 survived with their waivers,
+and row 25 ran past its 600 s limit with 92 of its 105 eqy partitions proved
+and none failed, so the target failed.
+
+The baselines built and ran in 27 s (statistics), 93 s and 118 s (core) and
+248 s and 259 s (top level). A top-level row took 68 s to 94 s and a core row
+44 s to 85 s, and ``ccache`` served 78% of all compiles. Rows 2, 7 and 4
+took 259 s, 515 s and 701 s. Their builds took 248 s, 503 s and 418 s, so
+most of their files compiled again, and the failing ``len_err`` run of row 4
+took 280 s. The statistics rows took 21 s to 26 s.
 
 Survivors
 ---------
 
 A surviving fault gets a new test, and its ``test`` column then names that
-test. A fault that cannot change behaviour is proved equivalent instead, by
-setting its test to ``eqy:`` or ``miter:`` and the parameters of the
-proof. The eqy proof compares the mutated module with the original
-through their matched registers. Either proof holds for the given
-parameters only and must be repeated for every parameter value that a
-shipped build uses. What remains, two rows at most, is waived with a reason
-in the ``waiver`` column.
+test. A fault that cannot change behaviour is proved equivalent by eqy
+instead, with an ``.eqy`` file in ``dv/mutants/proofs`` named after the row.
+The run places the unchanged tree in ``gold`` and the row's tree in ``gate``
+beside the eqy work folder. What remains, two rows at most, is waived with a
+reason in the ``waiver`` column.
 
 Only the ``sby`` strategy of eqy is used. The ``sat`` strategy reported
 rows 1 and 6 as equivalent at Z = 16, although each sets a register's reset
 value to 1 and the top-level tests catch both. With ``sby`` alone both rows
-come out unproved, and a rewrite of row 6's line that keeps its value
-(``1'b0 & 1'b1``) is still proved equivalent.
-
-Proof from reset
-----------------
+come out unproved.
 
 eqy cannot prove a fault that only changes a reset value. It pairs the two
 designs register by register, and inside a partition the registers it did
-not pair start from separate arbitrary values in the two designs, so a
-register that differs during reset is never equal there.
+not pair start from separate values in the two designs, so a register that
+differs during reset is never equal there. Row 34 is such a fault and is one
+of the two waived rows.
 
-``dv/mutants/miter.py`` proves the module from reset instead. Yosys
-flattens each design at the given parameters, maps its RAMs to flops and
-replaces every flop by a state input and a next-state output. A generated
-wrapper holds both state sets, names each state after the most readable
-wire that carries it and pairs the designs by those names. SymbiYosys then
-runs k-induction (``smtbmc bitwuzla``, depth 4) on the wrapper with these
-rules:
+Row 25
+~~~~~~
 
-- In the first cycle the reset is asserted and both designs hold the same
-  arbitrary state.
-- Every output is asserted equal in every cycle.
-- Every pair of state is asserted equal in every cycle, which makes the
-  induction close.
-- A pair may differ under a guard listed in ``dv/mutants/proofs/ID.txt``
-  (state label, then a condition over ``gold_`` and ``gate_`` signals). The
-  guard is asserted like the rest, so a wrong guard fails the proof.
+Row 25 (``>`` to ``>=`` at ``MAG_MAX`` in the saturation of ``p1_mag`` in
+``btn_core``) is proved by ``dv/mutants/proofs/25.eqy`` at Z = 4 with two
+slots. Every module below ``btn_core`` is the same text in both trees and
+is read as a black box, so eqy only proves that the pins of each box carry
+the same values. The sby strategy runs at depth 2 with
+``smtbmc bitwuzla``, because a pass at any depth is a proof.
 
-Row 25 (``>`` to ``>=`` at ``MAG_MAX`` in the saturation of ``p1_mag``)
-is proved by eqy at ``Z=4,SLOTS=2``. The sby strategy is run at depth 2,
-because a pass at any depth is a proof and the APP array partition did not
-finish within 600 s at depth 8 with four slots.
+We ran the proof once by hand with ``eqy -j2`` on this machine while it was
+shared with other jobs (a load of about 25 on eight cores). It found 105
+partitions, sby proved every one, and the run took 491 s. The slowest
+partitions were the row table ``rows_r`` (115 s) and the pipeline copies of
+``p1_q`` (33 s to 64 s each). Their size is set by package constants (ten
+rows of 280 bits per slot, 32 lanes), not by Z or ``SLOTS``. Z = 4 is the
+smallest Z of the test builds, and the slots are split over two RAM banks,
+so two is the fewest slots. A smaller proof size therefore does not help.
+We also tried these settings on the slowest partitions:
 
-The mutated module is read with its hierarchy kept, and every module below
-it becomes a black box in both designs. These modules are the same text in
-the two trees, so the proof only has to show that the pins of each box carry
-the same values.
+- ``smtbmc yices`` and ``smtbmc boolector`` at depth 1 ran past 200 s on
+  ``rows_r``, and ``abc pdr`` past three minutes.
+- ``smtbmc --nopresat bitwuzla`` at depth 1 proved ``rows_r`` in 101 s.
+- ``xprop off`` makes every partition that holds registers fail, because
+  the registers of the two designs then start from separate values.
+- Leaving ``rows_r`` out of ``join`` in the collect section does not split
+  it, because eqy partitions by whole signals.
 
-eqy then runs twice. The first run only partitions the two designs, and
-``mutate.py`` compares the gold and gate netlists of each partition as
-sets of wires, connections and cells, with cell names left out. A
-partition whose two netlists are the same is equal by construction and is
-given eqy's dummy strategy. Every other partition is pinned to the sby
-strategy in the second run, and the row is equivalent when sby proves each
-of them. The log of the row ends with the count of each kind.
+None of them brings the proof well within the 600 s limit of a row on a
+loaded machine, so row 25 stays close to that limit (see the README's known
+issues). With the bound moved to ``MAG_MAX - 2``, which is not equivalent,
+sby fails on partition ``p1_mag``.
 
-For row 25 the first run finds 105 partitions, of which 8 differ. On this
-machine the row takes 40 s, against 189 s when sby also proved the 97
-partitions that are the same (up to 51 s for a slot's row table). That proof
-ran past its 600 s limit on the slower CI machine. A copy of row 25 with the
-bound moved to ``MAG_MAX - 2``, which is not equivalent, fails at partition
-``p1_mag``.
+Inside ``make mutants`` the proof ran past its limit (see Results). Run on
+its own with ``mutate.py run --only 25 --run-timeout 1800`` it was
+equivalent in 432 s, every partition proved by sby.
 
-In ``miter.py``, a design that fails to flatten, holds a latch or a flop on another clock
-edge, or whose state does not pair up by name stops the proof with an
-error, which counts as unproved.
-
-A unit's rows join CI, in the landing where the unit's own tests first pass,
-with ``mutate.py join UNIT``.
-
-Statistics rows
----------------
-
-Rows 34, 36 and 37 belong to the statistics unit, and all three run in CI.
-Row 34 is proved by the miter of ``miter.py``, which is neither eqy nor mcy,
-so it also carries a waiver, and rows 19 and 34 are the two waived rows.
+Waived rows
+-----------
 
 ===  ==========================  ==========  ==========================================
-Row  Fault                       Verdict     Seen
+Row  Fault                       Verdict     Reason
 ===  ==========================  ==========  ==========================================
-34   ``d_valid_r`` reset to 1    equivalent  miter proof passes at both parameter sets
-36   ``rd_data_r`` reset to 1    killed      assertion ``a_rd_ack_has_req`` on every seed
-37   ``!=`` to ``==`` in         killed      counter reads differ from the model on
-     ``rd_addr`` bank select                 every seed
+19   core phase counts down      waived      Only changes which cycles each slot owns,
+                                             which is not visible at the ports.
+34   ``d_valid_r`` reset to 1    waived      Only selects forwarding into stage B,
+                                             which is empty in reset and the cycle
+                                             after it. A changed reset value is out
+                                             of eqy's reach.
 ===  ==========================  ==========  ==========================================
 
 Row 34 passed every seed of the statistics testbench on both builds. The
@@ -288,29 +240,32 @@ reset value of ``d_valid_r`` only feeds the forwarding select
 because ``b_valid_r`` and ``c_valid_r`` are cleared by the same reset. The
 word that the fault forwards reaches ``c_word_r`` and ``d_word_r`` with their
 valid flags clear, so it is neither written to the RAM nor forwarded again.
-The guards in ``dv/mutants/proofs/34.txt`` state exactly this:
+This argument is not checked by any tool.
 
-==============  =========================================
-State           May differ while
-==============  =========================================
-``d_valid_r``   ``b_valid_r`` and ``c_valid_r`` are clear
-``c_word_r``    ``c_valid_r`` is clear
-``d_word_r``    ``d_valid_r`` of the original is clear
-==============  =========================================
+Governor rows
+-------------
 
-The row is proved at the two parameter sets that ``btn_stat`` instantiates
-(``COUNTERS=12,INC_W=12,DEPTH=16`` for the frame counters and
-``COUNTERS=1,INC_W=32,DEPTH=16`` for the backpressure counters). Both
-proofs together took 64 s in ``mutate.py run --only 34``.
+Rows 39 to 42 were drawn from ``btn_gov`` alone with
+``mutate.py draw --seed gov --count 4 --units gov``. They were drawn against
+``gov_load``, ``gov_overload`` and ``gov_stall``, but ``gov_load`` and
+``gov_stall`` fail on the unchanged tree with two cores, because their
+full load needs eight. The rows now name ``gov_overload`` and
+``gov_hyst``, a test written from the governor section of the interface
+document. It parks every core with six frames in the buffer and moves the
+threshold of step 0 around that occupancy, with and without hysteresis.
 
-The proof fails, with the same guards, on faults that can be seen. At
-``COUNTERS=1,INC_W=2,DEPTH=2`` these gave a counterexample in the base
-case within 2 s:
+===  ==================================  =========================================
+Row  Fault                               Seen
+===  ==================================  =========================================
+39   threshold test ``== '0`` to         ``gov_overload`` sees no cut,
+     ``!= '0``                           ``gov_hyst`` reads the wrong limits
+40   ``&&`` to ``||`` in the smallest    assertion ``a_full_without_steps`` in
+     limit                               both tests
+41   hysteresis subtracted               ``gov_hyst`` reads limit 8 where 3 is
+                                         expected
+42   disabled step entered               assertion ``a_enter_needs_wait`` in
+                                         ``gov_hyst``
+===  ==================================  =========================================
 
-========================================================  ====================
-Fault                                                     Failing assertion
-========================================================  ====================
-Row 37                                                    RAM read register, step 2
-``b_valid_r`` reset to 1 (line 88)                        ``b_valid_r``, step 1
-``d_valid_r <= 1'b1`` outside reset (line 94)             ``d_word_r`` guard, step 2
-========================================================  ====================
+``gov_hyst`` also passes at Z = 16 with eight cores, where it runs in
+``make toptb-test``.

@@ -564,6 +564,13 @@ gov_inflight    TRX only. Every core slot takes a frame of random LLRs (early
                 (within 24 cycles of slack on the boundary) must stop
                 exactly at its next boundary or at the limit. The others
                 are checked against the model's history.
+gov_hyst        TRX only. Every core is parked with six frames in the buffer,
+                so the occupancy stays at 6. Step 0 has limit 3 and
+                hysteresis 2. GOV_STS must read 3 at threshold 4, 3 at 7
+                and 8 (6 + 2 is not below them), 8 at 9, 8 at 7 again (not
+                entered from below) and 3 at 6. With hysteresis 0 the
+                limit must return to 8 at threshold 7. The frames then run
+                at the full limit against the model.
 gov_stall       The target point at full load with egress stalls of 300 and
                 600 cycles. GOV_STS must read 8 for every stream at the end
                 of each stall, and the buffer must be full at the end of the
@@ -656,6 +663,8 @@ gov_stall      RX2       GOV_STS 8 and ROB_OCC 72 at the end of both stalls,
 gov_stall      TRX       GOV_STS 8 and ROB_OCC 72 at the end of both stalls,
                          7 and 12 cuts in about 200 frames after them
 gov_inflight   TRX       34 frames checked at an exact boundary
+gov_hyst       TRX       Every GOV_STS read as expected, 6 frames checked
+                         (also at two cores, ``trx_z16_c2``)
 gov_rx2_mix    RX2       Stream 0 cut in 2 of 400 frames (0.5%), stream 1 in
                          245
 wrr_share      RX2       Weights 3 and 1 give stream 0 210 of 281 frames

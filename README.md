@@ -113,7 +113,7 @@ customer's figures and are not adjusted to results.
 | Statistics update rate: every input port ending a frame in about four cycles of five with stalls and aborts, a one-beat egress frame every cycle, an encoder frame every three cycles, snapshots | no lost update | 4,576 counter reads a seed (832 under the worst load) equal to an independent Python model, up to 4 counter words written in one cycle, 3,084 updates of the same word in consecutive cycles (TRX seed 1), 3 seeds per build | `make stat-test` |
 | Formal proofs at Z = 4: ROB order and release, dispatcher order and bank use, code-table bank safety and commit landing, core completion bound, LLR buffer order and slot ownership (4 slots), no lost statistics update (4 entries), register block error counters and STAT read wait states (with the statistics unit at the product size); at the product size: statistics event capture, snapshot interval and windowed mean | proved, every run decided | 15 of 15 proved (k-induction or PDR), 410 s of proof time in all within the CI run | `make formal` |
 | Code coverage of the RTL, Verilator line and branch points after the exclusions of `dv/coverage/exclusions.txt`, Z = 16 top-level and unit runs | 90% of lines and of branches, every cover point of the test plan | 538 of 538 line points, 768 of 768 branch points (100%), 26 of 26 cover points hit | `make coverage` |
-| Mutants in CI, 36 planted one-line faults: the 30 first drawn (two of them replaced after their lines were removed), 3 for the encoder and 3 for the statistics | every fault caught, proved equivalent or waived with a reason | 33 caught, row 25 proved equivalent by eqy (Z = 4, two slots, submodules as black boxes, sby on the 8 of 105 partitions that differ, 42 s), row 34 proved equivalent from reset by a SymbiYosys miter and counted as a waiver, row 19 waived (not visible at the ports). 36 rows in 453 s within the CI run | `make mutants` |
+| Mutants in CI, 40 planted one-line faults: the 30 first drawn (two of them replaced after their lines were removed), 3 for the encoder, 3 for the statistics and 4 for the governor | every fault caught, proved equivalent or waived with a reason | 37 caught, rows 19 and 34 waived (not visible at the ports). Row 25's eqy proof (Z = 4, two slots, submodules as black boxes) ran past its 600 s limit with 92 of 105 partitions proved, so the target failed. 40 rows in 2,780 s, two at a time. Missed, see known issues | `make mutants` |
 | Frame-path units at Z = 64 (dispatcher, ROB, code table, registers), RAMs as timed black boxes, on an earlier revision without the governor, dispatch policy and new registers | 2.5 ns | no negative slack, worst 645 ps (an input-to-output path of the dispatcher) | `make synth-units` |
 | Units at Z = 64 on their own, RAMs on macros, ASAP7 slow corner, before placement: statistics, register block, encoder, governor, ingress, LLR buffer | 2.5 ns | worst slack 961.7 ps (statistics), 675.2 ps (registers), 396.7 ps (encoder), 1,138.5 ps (governor), 384.1 ps (ingress, TRX), 116.0 ps (LLR buffer, RX2, after the write addresses were formed ahead of the port grant; -94.0 ps before) | `make synth-units` |
 
@@ -155,6 +155,11 @@ Targets missed or not measured:
   this 8-core machine (27 min 32 s and about 215 CPU minutes before the
   simulators' hot code was compiled at `-O1` instead of Verilator's `-Os`).
   The CI machine has run the same stages more slowly.
+- Mutants: row 25 is equivalent by eqy, but its proof takes about as long
+  as the 600 s limit of a row on a loaded machine. It ran past the limit in
+  `make mutants` (92 of 105 partitions proved, none failed), which fails the
+  target, and was proved in 432 s when run on its own. The eqy settings we tried
+  do not shorten it enough (see [doc/mutants.rst](doc/mutants.rst)).
 - Coverage counts procedural blocks only, so logic in `assign` statements is
   outside the figure (see [doc/coverage.rst](doc/coverage.rst)).
 
@@ -175,13 +180,9 @@ Weaknesses found by review:
   iteration boundary assumes the plan's one layer every four cycles.
 - At Z = 4 some information lengths are not whole bytes, so TKEEP rounds the
   last partial byte up.
-- The mutant of the core's phase counter direction is waived. The
-  statistics mutant that changes a reset value (row 34) is proved equivalent
-  by a miter of our own on SymbiYosys, not by eqy or mcy, so it is counted as
-  the second waiver. The saturation compare of row 25 is proved by eqy at
-  Z = 4 with two slots only. eqy's sby strategy proves the partitions whose
-  gold and gate netlists differ, and the others pass on our own comparison
-  of the two netlists (see [doc/mutants.rst](doc/mutants.rst)).
-- The reset miter of `dv/mutants/miter.py` stops with a multiple-driver error
-  on `btn_csr`, where some registers take the name of an output port, so a
-  reset-value mutant there could not be proved with it.
+- Two mutants are waived: the core's phase counter direction (row 19) and
+  a reset value in the statistics unit (row 34). eqy cannot prove a changed
+  reset value, so the argument that row 34 cannot be seen is written in
+  [doc/mutants.rst](doc/mutants.rst) and no tool checks it.
+- The eqy proof of the saturation compare (row 25) holds at Z = 4 with two
+  slots only.
