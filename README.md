@@ -157,9 +157,9 @@ Targets missed or not measured:
   The CI machine has run the same stages more slowly.
 - Mutants: row 25 is equivalent by eqy, but its proof takes about as long
   as the 600 s limit of a row on a loaded machine. It ran past the limit in
-  `make mutants` (92 of 105 partitions proved, none failed), which fails the
-  target, and was proved in 432 s when run on its own. The eqy settings we tried
-  do not shorten it enough (see [doc/mutants.rst](doc/mutants.rst)).
+  `make mutants` (92 of 105 partitions proved, none failed), which fails
+  the target, and was proved in 432 s when run on its own. The eqy settings
+  we tried do not shorten it enough (see [doc/mutants.rst](doc/mutants.rst)).
 - Coverage counts procedural blocks only, so logic in `assign` statements is
   outside the figure (see [doc/coverage.rst](doc/coverage.rst)).
 
