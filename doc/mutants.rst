@@ -211,14 +211,17 @@ We also tried these settings on the slowest partitions:
 - Leaving ``rows_r`` out of ``join`` in the collect section does not split
   it, because eqy partitions by whole signals.
 
-None of them brings the proof well within the 600 s limit of a row on a
-loaded machine, so row 25 stays close to that limit (see the README's known
-issues). With the bound moved to ``MAG_MAX - 2``, which is not equivalent,
-sby fails on partition ``p1_mag``.
+None of them shortens the proof by much. An eqy row therefore has its own
+limit of 1,500 s (``--proof-timeout``), apart from the 600 s limit of a test
+run (``--run-timeout``), because its time is set by the size of the proof and
+not by a test. The verdict is still eqy's own, and a proof that runs past
+the limit fails the target. With the bound moved to ``MAG_MAX - 2``, which
+is not equivalent, sby fails on partition ``p1_mag``.
 
-Inside ``make mutants`` the proof ran past its limit (see Results). Run on
-its own with ``mutate.py run --only 25 --run-timeout 1800`` it was
-equivalent in 432 s, every partition proved by sby.
+Run on its own with ``mutate.py run --only 25 --run-timeout 1800`` the proof
+was equivalent in 432 s, every partition proved by sby. Inside the
+``make mutants`` run of the Results section it still had the 600 s limit of
+a test run and was stopped there.
 
 Waived rows
 -----------

@@ -321,7 +321,7 @@ def run_test(name, test, row, args):
         copy_tree(out / "gold")
         proof = PROOFS / f"{config}.eqy"
         code = call(["eqy", "-f", "-j", str(args.proof_jobs), "-d", "eqy", str(proof)], out, log,
-                    args.run_timeout)
+                    args.proof_timeout)
         summary = out / "eqy" / "logfile.txt"
         passed = code == 0 and summary.exists() and "DONE (PASS, rc=0)" in summary.read_text()
         return "timeout" if code is None else "equivalent" if passed else "unproved"
@@ -437,7 +437,7 @@ def main():
     p_run.add_argument("--only", nargs="+", metavar="ID")
     p_run.add_argument("--keep", action="store_true", help="keep the simulator objects")
     limits = (("jobs", 2), ("build-jobs", 1), ("proof-jobs", 2), ("build-timeout", 1800),
-              ("run-timeout", 600))
+              ("run-timeout", 600), ("proof-timeout", 1500))
     for option, value in limits:
         p_run.add_argument(f"--{option}", type=int, default=value)
     args = parser.parse_args()
