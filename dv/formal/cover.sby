@@ -5,6 +5,10 @@ ctab
 core
 stat
 lbuf
+gov
+ingtrx
+ingrx2
+enc
 
 [options]
 mode cover
@@ -14,6 +18,10 @@ ctab: depth 12
 core: depth 40
 stat: depth 12
 lbuf: depth 24
+gov: depth 4
+ingtrx: depth 24
+ingrx2: depth 24
+enc: depth 24
 
 [engines]
 ~lbuf: smtbmc yices
@@ -35,10 +43,22 @@ stat: read_slang -D SYNTHESIS -D FORMAL_COVER btn_ram_1r1w.sv btn_stat_rmw.sv bt
 stat: prep -top btn_stat_formal
 lbuf: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_ram_1r1w.sv btn_lbuf_fifo.sv btn_lbuf.sv btn_lbuf_record.sv btn_lbuf_formal.sv --top btn_lbuf_formal -GBUILD=1
 lbuf: prep -top btn_lbuf_formal
+gov: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_gov.sv btn_gov_formal.sv --top btn_gov_formal
+gov: prep -top btn_gov_formal
+ingtrx: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_mcs_lookup.sv btn_ing_shift.sv btn_ing_align.sv btn_ing.sv btn_lbuf_record.sv btn_ing_record.sv btn_ing_formal.sv --top btn_ing_formal -GBUILD=0 -GPORT_STREAM=0
+ingrx2: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_mcs_lookup.sv btn_ing_shift.sv btn_ing_align.sv btn_ing.sv btn_lbuf_record.sv btn_ing_record.sv btn_ing_formal.sv --top btn_ing_formal -GBUILD=1 -GPORT_STREAM=1
+ingtrx: prep -top btn_ing_formal
+ingrx2: prep -top btn_ing_formal
+enc: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_enc_pkg.sv btn_ram_1r1w.sv btn_mcs_lookup.sv btn_enc_in.sv btn_enc_acc.sv btn_enc_par.sv btn_enc_out.sv btn_enc.sv btn_enc_record.sv btn_enc_formal.sv --top btn_enc_formal
+enc: prep -top btn_enc_formal
+enc: memory_map
+enc: opt -fast
+enc: opt_clean
 
 [files]
 ../../rtl/btn_pkg.sv
 ../../rtl/btn_core_pkg.sv
+../../rtl/btn_enc_pkg.sv
 ../../rtl/macros/btn_macro_1p_model.sv
 ../../rtl/macros/fakeram7_64x256.sv
 ../../rtl/btn_ram_1r1w.sv
@@ -59,6 +79,16 @@ lbuf: prep -top btn_lbuf_formal
 ../../rtl/btn_stat_rmw.sv
 ../../rtl/btn_lbuf_fifo.sv
 ../../rtl/btn_lbuf.sv
+../../rtl/btn_gov.sv
+../../rtl/btn_mcs_lookup.sv
+../../rtl/btn_ing_shift.sv
+../../rtl/btn_ing_align.sv
+../../rtl/btn_ing.sv
+../../rtl/btn_enc_in.sv
+../../rtl/btn_enc_acc.sv
+../../rtl/btn_enc_par.sv
+../../rtl/btn_enc_out.sv
+../../rtl/btn_enc.sv
 btn_rob_formal.sv
 btn_disp_formal.sv
 btn_ctab_formal.sv
@@ -66,3 +96,8 @@ btn_core_formal.sv
 btn_stat_formal.sv
 btn_lbuf_record.sv
 btn_lbuf_formal.sv
+btn_gov_formal.sv
+btn_ing_record.sv
+btn_ing_formal.sv
+btn_enc_record.sv
+btn_enc_formal.sv

@@ -1,0 +1,363 @@
+// Encoder between a free information source and a free coded sink, for the order and release proofs.
+module btn_enc_formal
+  import btn_pkg::*;
+  import btn_enc_pkg::*;
+#(
+    parameter  int Z         = 4,
+    parameter  int NUM_CODES = 2,
+    parameter  int QUIET     = 64,
+    localparam int IN_KEEP_W = COLS_PER_BEAT * Z / 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // FREE INFORMATION SOURCE, CODED SINK AND REGISTER BLOCK
+    input logic                                      i_tvalid,
+    input logic      [ IN_KEEP_W-1:0]                i_tkeep,
+    input logic                                      i_tlast,
+    input logic      [TUSER_IN_W-1:0]                i_tuser,
+    input logic                                      i_cw_tready,
+    input mcs_map_t                                  i_map,
+    input code_cfg_t [ NUM_BANKS-1:0][MAX_CODES-1:0] i_code_cfg,
+    input logic                                      i_abort,
+    input logic                                      i_abort_next,
+
+    // FREE CODE TABLE READS
+    input logic [MAX_ROWS-1:0][COLS_PER_WORD-1:0]              i_rd_mask,
+    input logic [MAX_ROWS-1:0][COLS_PER_WORD-1:0][SHIFT_W-1:0] i_rd_shift,
+    input logic [MAX_ROWS-1:0][      SHIFT_W-1:0]              i_rd_diag,
+    input logic [MAX_ROWS-1:0][      SHIFT_W-1:0]              i_rd_sub
+);
+
+  localparam int SEQ_W = ENTRY_W + 1;  // more than the frames the encoder holds
+  localparam int GROUP_SHIFT = $clog2(COLS_PER_WORD * Z);
+  localparam int IN_DEPTH = 4;  // beat queue of the input
+  localparam int OUT_DEPTH = 4;  // coded beat queue
+  localparam int PAR_STAGES = MAX_ROWS / 2;
+  localparam logic [1:0] PORT_IDLE = 2'd0;  // the input's own state encoding
+  localparam logic [1:0] PORT_GOOD = 2'd1;
+
+  // RESET IN THE FIRST CYCLE ONLY
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  always_comb begin
+    assume (i_rst_n == started_r);
+  end
+
+  // DEVICE UNDER PROOF
+  logic                  tready;
+  logic                  ref_inc;
+  logic                  ref_bank;
+  logic                  cw_tvalid;
+  logic                  cw_tlast;
+  logic [TUSER_CW_W-1:0] cw_tuser;
+  logic                  ref_dec;
+  logic                  ref_dec_bank;
+
+  btn_enc #(
+      .Z(Z),
+      .NUM_CODES(NUM_CODES)
+  ) u_enc (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_enc_tvalid(i_tvalid),
+      .o_enc_tready(tready),
+      .i_enc_tdata('0),
+      .i_enc_tkeep(i_tkeep),
+      .i_enc_tlast(i_tlast),
+      .i_enc_tuser(i_tuser),
+      .o_cw_tvalid(cw_tvalid),
+      .i_cw_tready(i_cw_tready),
+      .o_cw_tdata(),
+      .o_cw_tkeep(),
+      .o_cw_tlast(cw_tlast),
+      .o_cw_tuser(cw_tuser),
+      .i_map(i_map),
+      .i_code_cfg(i_code_cfg),
+      .i_abort(i_abort),
+      .i_abort_next(i_abort_next),
+      .o_in_frame(),
+      .o_frame_end(),
+      .o_ref_inc(ref_inc),
+      .o_ref_bank(ref_bank),
+      .o_hdr_err(),
+      .o_len_err(),
+      .o_ref_dec(ref_dec),
+      .o_ref_dec_bank(ref_dec_bank),
+      .o_frame_sent(),
+      .o_frame_entry(),
+      .o_enc_rd_en(),
+      .o_enc_rd_bank(),
+      .o_enc_rd_code(),
+      .o_enc_rd_group(),
+      .i_enc_rd_mask(i_rd_mask),
+      .i_enc_rd_shift(i_rd_shift),
+      .i_enc_rd_diag(i_rd_diag),
+      .i_enc_rd_sub(i_rd_sub)
+  );
+
+  // RECORD OF THE FRAMES
+  logic             header;
+  logic [SEQ_W-1:0] hdr_seq;
+  logic [SEQ_W-1:0] out_seq;
+  logic             drained;
+  logic             ref_ok;
+  logic             beat_ok;
+  logic             release_ok;
+  logic             drain_ok;
+
+  btn_enc_record #(
+      .SEQ_W(SEQ_W),
+      .QUIET(QUIET)
+  ) u_record (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_tvalid(i_tvalid),
+      .i_tready(tready),
+      .i_tlast(i_tlast),
+      .i_tuser(i_tuser),
+      .i_abort(i_abort),
+      .i_map(i_map),
+      .i_code_cfg(i_code_cfg),
+      .i_ref_inc(ref_inc),
+      .i_ref_bank(ref_bank),
+      .i_cw_tvalid(cw_tvalid),
+      .i_cw_tready(i_cw_tready),
+      .i_cw_tlast(cw_tlast),
+      .i_cw_tuser(cw_tuser),
+      .i_ref_dec(ref_dec),
+      .i_ref_dec_bank(ref_dec_bank),
+      .o_in_frame(),
+      .o_header(header),
+      .o_good(),
+      .o_hdr_seq(hdr_seq),
+      .o_out_seq(out_seq),
+      .o_drained(drained),
+      .o_ref_ok(ref_ok),
+      .o_beat_ok(beat_ok),
+      .o_release_ok(release_ok),
+      .o_drain_ok(drain_ok)
+  );
+
+  // FRAME NUMBERS
+  // Each header carries the number of the good headers before it, modulo
+  // 16, in its MCS entry field, so a frame out of order or lost shows on the
+  // coded TUSER. The map is free, so the entry chooses nothing else.
+  always_comb begin
+    if (i_rst_n && header) begin
+      assume (i_tuser[ENTRY_W-1:0] == hdr_seq[ENTRY_W-1:0]);
+    end
+  end
+
+  // REGISTER BLOCK RULES
+  // A valid MCS entry has a shortening up to 16Z, and a valid code is one of
+  // the built codes with four to ten rows.
+  always_comb begin
+    if (i_rst_n) begin
+      for (int e = 0; e < MCS_ENTRIES; e++) begin
+        if (i_map[e].valid) begin
+          assume (i_map[e].shorten[2:0] == '0);
+          assume (32'(i_map[e].shorten) <= max_shorten(Z));
+        end
+      end
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        for (int n = 0; n < MAX_CODES; n++) begin
+          if (i_code_cfg[b][n].valid) begin
+            assume (n < NUM_CODES);
+            assume (i_code_cfg[b][n].rows >= ROWS_W'(MIN_ROWS));
+            assume (i_code_cfg[b][n].rows <= ROWS_W'(MAX_ROWS));
+          end
+        end
+      end
+    end
+  end
+
+  // PROPERTIES
+  always_comb begin
+    if (i_rst_n) begin
+      // one reference per good header, to the bank of its valid active entry
+      assert (ref_ok);
+
+      // coded frames leave in acceptance order, none duplicated
+      assert (beat_ok);
+
+      // one release per frame, in the cycle after its last coded beat
+      assert (release_ok);
+
+`ifdef FORMAL_DRAIN
+      // every accepted frame leaves once the input is closed and the sink ready
+      assert (drain_ok);
+`endif
+    end
+  end
+
+  // HELPER INVARIANTS
+`ifndef FORMAL_NO_HELPERS
+  // Frames held by the encoder, oldest first: coded beats in the output
+  // queue and the assembly register, the frame being issued, the parity
+  // stages, the row sum stage, the group stage, the frame being split and
+  // the beats of the input queue. Each carries the MCS entry and bank of
+  // its frame, and the frames follow one another from the oldest frame not
+  // yet sent.
+  always_comb begin
+    if (i_rst_n) begin
+      logic [SEQ_W-1:0] expect_seq;
+      logic             beat_open;
+      logic [      2:0] index;
+      logic [      2:0] last_beat;
+      logic [      2:0] frame_last_beat;
+      logic             frame_open;
+
+      assert (u_record.in_frame_r == (u_enc.u_in.state_r != PORT_IDLE));
+      assert (u_enc.u_out.ref_dec_r == u_record.sent_r);
+      if (u_record.sent_r) begin
+        assert (u_enc.u_out.ref_dec_bank_r == u_record.sent_bank_r);
+      end
+
+      // frame numbers of the record
+      for (int n = 0; n < (1 << SEQ_W); n++) begin
+        if (SEQ_W'(SEQ_W'(n) - out_seq) < SEQ_W'(hdr_seq - out_seq)) begin
+          assert (u_record.entry_r[n] == ENTRY_W'(n));
+        end
+      end
+
+      // queue pointers
+      assert (32'(u_enc.u_out.count_r) + 32'(u_enc.u_out.asm_valid_r) <= OUT_DEPTH);
+      assert (u_enc.u_out.wr_ptr_r == u_enc.u_out.rd_ptr_r + 2'(u_enc.u_out.count_r));
+      assert (32'(u_enc.u_in.count_r) <= IN_DEPTH);
+      assert (u_enc.u_in.wr_ptr_r == u_enc.u_in.rd_ptr_r + 2'(u_enc.u_in.count_r));
+      if (u_enc.u_in.tready_r) begin
+        assert (32'(u_enc.u_in.count_r) < IN_DEPTH);
+      end
+
+      // coded beats, and the frame they end
+      expect_seq = out_seq;
+      frame_open = 1'b0;
+      for (int k = 0; k < OUT_DEPTH; k++) begin
+        if (k < 32'(u_enc.u_out.count_r)) begin
+          frame_open = !u_enc.u_out.queue_r[u_enc.u_out.rd_ptr_r+2'(k)].last;
+          assert (u_enc.u_out.queue_r[u_enc.u_out.rd_ptr_r+2'(k)].user[ENTRY_W:0]
+                  == {1'b1, u_record.entry_r[expect_seq]});
+          assert (u_enc.u_out.queue_r[u_enc.u_out.rd_ptr_r+2'(k)].bank == u_record.bank_r[expect_seq]);
+          if (u_enc.u_out.queue_r[u_enc.u_out.rd_ptr_r+2'(k)].last) begin
+            expect_seq = expect_seq + 1'b1;
+          end
+        end
+      end
+      if (u_enc.u_out.asm_valid_r) begin
+        frame_open = !u_enc.u_out.asm_last_r;
+        assert (u_enc.u_out.asm_user_r[ENTRY_W:0] == {1'b1, u_record.entry_r[expect_seq]});
+        assert (u_enc.u_out.asm_bank_r == u_record.bank_r[expect_seq]);
+        if (u_enc.u_out.asm_last_r) begin
+          expect_seq = expect_seq + 1'b1;
+        end else begin
+          assert (u_enc.u_out.cur_valid_r);
+        end
+      end
+      if (u_enc.u_out.cur_valid_r) begin
+        assert (u_enc.u_out.cur_user_r[ENTRY_W:0] == {1'b1, u_record.entry_r[expect_seq]});
+        assert (u_enc.u_out.cur_bank_r == u_record.bank_r[expect_seq]);
+        expect_seq = expect_seq + 1'b1;
+      end else begin
+        assert (!frame_open);
+      end
+
+      // whole frames in back-substitution and the row sum stage
+      for (int stage = PAR_STAGES; stage >= 0; stage--) begin
+        if (u_enc.u_par.valid_r[stage]) begin
+          assert (u_enc.u_par.stage_frame_r[stage].entry == u_record.entry_r[expect_seq]);
+          assert (u_enc.u_par.stage_frame_r[stage].bank == u_record.bank_r[expect_seq]);
+          expect_seq = expect_seq + 1'b1;
+        end
+      end
+      if (u_enc.u_par.t_valid_r) begin
+        assert (u_enc.u_par.t_frame_r.entry == u_record.entry_r[expect_seq]);
+        assert (u_enc.u_par.t_frame_r.bank == u_record.bank_r[expect_seq]);
+        expect_seq = expect_seq + 1'b1;
+      end
+
+      // group stage and the frame being split
+      if (u_enc.u_acc.x_valid_r) begin
+        assert (u_enc.u_acc.x_frame_r.entry == u_record.entry_r[expect_seq]);
+        assert (u_enc.u_acc.x_frame_r.bank == u_record.bank_r[expect_seq]);
+        if (u_enc.u_acc.x_last_r) begin
+          expect_seq = expect_seq + 1'b1;
+        end else begin
+          assert (u_enc.u_in.open_r);
+        end
+      end
+      frame_open = u_enc.u_in.open_r;
+      beat_open = frame_open && !u_enc.u_in.tail_r && !u_enc.u_in.close_r;
+      index = '0;
+      frame_last_beat = '0;
+      if (frame_open) begin
+        assert (u_enc.u_in.frame_r.entry == u_record.entry_r[expect_seq]);
+        assert (u_enc.u_in.frame_r.bank == u_record.bank_r[expect_seq]);
+        assert (32'(u_enc.u_in.frame_r.info_bits) >= 1);
+        assert (32'((u_enc.u_in.frame_r.info_bits - 1'b1) >> GROUP_SHIFT) < ENC_GROUPS);
+        assert (32'(u_enc.u_in.group_r) <= 32'((u_enc.u_in.frame_r.info_bits - 1'b1) >> GROUP_SHIFT));
+        if (beat_open) begin
+          assert (u_enc.u_in.half_r == u_enc.u_in.group_r[0]);
+          if (u_enc.u_in.half_r) begin
+            assert (u_enc.u_in.count_r != '0);
+          end
+        end
+        frame_last_beat = 3'((u_enc.u_in.frame_r.info_bits - 1'b1) >> (GROUP_SHIFT + 1));
+        index = 3'(u_enc.u_in.group_r >> 1) - 1'b1;  // the last beat taken in
+        expect_seq = expect_seq + 1'b1;
+      end
+
+      // beats of the input queue
+      for (int k = 0; k < IN_DEPTH; k++) begin
+        if (k < 32'(u_enc.u_in.count_r)) begin
+          if ((k == 0) && beat_open && u_enc.u_in.half_r) begin
+            // lower half already split
+            index = index + 1'b1;
+          end else if (u_enc.u_in.tag_r[u_enc.u_in.rd_ptr_r+2'(k)].first) begin
+            assert (!beat_open);
+            assert (u_enc.u_in.tag_r[u_enc.u_in.rd_ptr_r+2'(k)].frame.entry == u_record.entry_r[expect_seq]);
+            assert (u_enc.u_in.tag_r[u_enc.u_in.rd_ptr_r+2'(k)].frame.bank == u_record.bank_r[expect_seq]);
+            assert (32'(u_enc.u_in.tag_r[u_enc.u_in.rd_ptr_r+2'(k)].frame.info_bits) >= 1);
+            assert (32'((u_enc.u_in.tag_r[u_enc.u_in.rd_ptr_r+2'(k)].frame.info_bits - 1'b1) >> GROUP_SHIFT)
+                    < ENC_GROUPS);
+            frame_last_beat = 3'((u_enc.u_in.tag_r[u_enc.u_in.rd_ptr_r+2'(k)].frame.info_bits - 1'b1)
+                                 >> (GROUP_SHIFT + 1));
+            index = '0;
+            expect_seq = expect_seq + 1'b1;
+          end else begin
+            assert (beat_open);
+            index = index + 1'b1;
+          end
+          assert (index <= frame_last_beat);
+          beat_open = !u_enc.u_in.tag_r[u_enc.u_in.rd_ptr_r+2'(k)].last;
+        end
+      end
+      assert (expect_seq == hdr_seq);
+
+      // the frame still arriving
+      assert (beat_open == (u_enc.u_in.state_r == PORT_GOOD));
+      if (u_enc.u_in.state_r == PORT_GOOD) begin
+        assert (3'(u_enc.u_in.last_beat_r) == frame_last_beat);
+        assert (3'(u_enc.u_in.beat_r) == index + 1'b1);
+        assert (u_enc.u_in.beat_r <= u_enc.u_in.last_beat_r);
+      end
+    end
+  end
+`endif
+
+  // REACHABILITY
+`ifdef FORMAL_COVER
+  always_comb begin
+    if (i_rst_n) begin
+      cover (ref_dec && (out_seq == SEQ_W'(2)));
+      cover (cw_tvalid && cw_tuser[TUSER_CW_W-1] && (out_seq == SEQ_W'(1)));
+      cover (header && i_abort && u_record.in_frame_r);
+    end
+  end
+`endif
+
+endmodule
