@@ -11,7 +11,8 @@ PYTHON ?= python3
 ENC_RTL := $(addprefix $(ENC_ROOT)/rtl/,btn_pkg.sv btn_enc_pkg.sv macros/btn_macro_1r1w_model.sv macros/fakeregfile_64x64.sv \
 	macros/fakeregfile_128x64.sv btn_ram_1r1w.sv \
 	btn_mcs_lookup.sv btn_enc_in.sv btn_enc_acc.sv btn_enc_par.sv btn_enc_out.sv btn_enc.sv)
-ENC_DEPS := $(ENC_RTL) $(ENC_DV)/btn_enc_tb.sv
+ENC_SVA := $(addprefix $(ENC_ROOT)/dv/formal/,btn_enc_record.sv btn_enc_sva.sv btn_enc_bind.sv)
+ENC_DEPS := $(ENC_RTL) $(ENC_SVA) $(ENC_DV)/btn_enc_tb.sv
 ENC_JOBS ?= 3
 # The hot code is compiled at -O1 instead of Verilator's -Os, which compiles
 # faster and runs no slower
@@ -58,7 +59,7 @@ $(ENC_BUILD)/z$(1)/build.stamp: $(ENC_DEPS) $(ENC_BUILD)/z$(1)/flags
 	@rm -f $$(@D)/Venc
 	@echo "verilator encoder Z=$(1)"
 	@-$(VERILATOR) $(ENC_VFLAGS) $(call enc_cov,$(1)) -GZ=$(1) -Mdir $$(@D) -o Venc \
-		$(ENC_RTL) $(ENC_DV)/btn_enc_tb.sv > $$(@D)/build.log 2>&1 \
+		$(ENC_RTL) $(ENC_SVA) $(ENC_DV)/btn_enc_tb.sv > $$(@D)/build.log 2>&1 \
 		|| tail -n 40 $$(@D)/build.log
 	@touch $$@
 endef

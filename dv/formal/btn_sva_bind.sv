@@ -119,3 +119,38 @@ bind btn_csr btn_csr_sva u_csr_sva (
     .i_st_ack(i_st_ack),
     .i_st_rdata(i_st_rdata)
 );
+
+bind btn_ing btn_ing_sva #(
+    .PORT_STREAM(PORT_STREAM)
+) u_ing_sva (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_tvalid(i_llr_tvalid),
+    .i_tready(o_llr_tready),
+    .i_tlast(i_llr_tlast),
+    .i_tuser(i_llr_tuser),
+    .i_abort(i_abort),
+    .i_map(i_map),
+    .i_code_cfg(i_code_cfg),
+    .i_ref_inc(o_ref_inc),
+    .i_ref_bank(o_ref_bank),
+    .i_hdr_err(o_hdr_err),
+    .i_alloc_valid(i_alloc_valid),
+    .i_alloc_take(o_alloc_take),
+    .i_wr_valid(o_wr_valid),
+    .i_wr_ready(i_wr_ready),
+    .i_wr_word(o_wr_word),
+    .i_wr_last(o_wr_last),
+    .i_wr_desc(o_wr_desc)
+);
+
+bind btn_gov btn_gov_sva u_gov_sva (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_cfg(i_cfg),
+    .i_occupancy(i_occupancy),
+    .i_core_wait(i_core_wait),
+    .i_entered(entered_r),
+    .i_entered_nxt(entered_nxt),
+    .i_limit(o_limit)
+);

@@ -52,9 +52,12 @@ TOPTB_LONG16_TESTS ?= park_toggle_long reset_busy_long
 TOPTB_INIT ?= 2
 
 TOPTB_SVA := $(addprefix $(TOPTB_ROOT)/dv/formal/,btn_top_sva.sv btn_ctab_sva.sv btn_core_sva.sv \
-  btn_stat_sva.sv btn_lbuf_record.sv btn_lbuf_sva.sv btn_csr_sva.sv btn_sva_bind.sv)
+  btn_stat_sva.sv btn_lbuf_record.sv btn_lbuf_sva.sv btn_csr_sva.sv btn_ing_record.sv btn_ing_sva.sv \
+  btn_gov_sva.sv btn_sva_bind.sv)
+# The encoder checks go into TRX builds only, because RX2 has no encoder
+TOPTB_ENC_SVA := $(addprefix $(TOPTB_ROOT)/dv/formal/,btn_enc_record.sv btn_enc_sva.sv btn_enc_bind.sv)
 TOPTB_SOURCES := $(wildcard $(TOPTB_ROOT)/rtl/*.sv $(TOPTB_ROOT)/rtl/macros/*.sv) $(wildcard $(TOPTB_ROOT)/rtl/*.f) \
-  $(TOPTB_ROOT)/dv/top/btn_tb_pkg.sv $(TOPTB_ROOT)/dv/top/btn_top_tb.sv $(TOPTB_SVA)
+  $(TOPTB_ROOT)/dv/top/btn_tb_pkg.sv $(TOPTB_ROOT)/dv/top/btn_top_tb.sv $(TOPTB_SVA) $(TOPTB_ENC_SVA)
 # Verilator compiles the model's hot code at -Os. At -O1 the core's large files
 # compile in about half the time, and the tests run no slower.
 TOPTB_OPT ?= -O1
@@ -100,7 +103,8 @@ $(TOPTB_OUT)/%/obj/btn_top_tb: $(TOPTB_SOURCES) $(TOPTB_COV_SOURCES) $(TOPTB_OUT
 	cd $(TOPTB_ROOT) && $(VERILATOR) $(TOPTB_FLAGS) -GZ=$(toptb_z) \
 	  -GNUM_CORES=$(toptb_cores) $(if $(filter rx2,$(toptb_build)),-DTB_RX2) \
 	  -F rtl/btn_$(toptb_build).f dv/top/btn_tb_pkg.sv dv/top/btn_top_tb.sv $(TOPTB_SVA) \
-	  $(toptb_cov) --Mdir $(TOPTB_OUT)/$*/obj -o btn_top_tb > $(TOPTB_OUT)/$*/build.log 2>&1 || \
+	  $(if $(filter trx,$(toptb_build)),$(TOPTB_ENC_SVA)) $(toptb_cov) \
+	  --Mdir $(TOPTB_OUT)/$*/obj -o btn_top_tb > $(TOPTB_OUT)/$*/build.log 2>&1 || \
 	  (tail -40 $(TOPTB_OUT)/$*/build.log; exit 1)
 
 .PHONY: FORCE

@@ -1,0 +1,19 @@
+bind btn_enc btn_enc_sva u_enc_sva (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_tvalid(i_enc_tvalid),
+    .i_tready(o_enc_tready),
+    .i_tlast(i_enc_tlast),
+    .i_tuser(i_enc_tuser),
+    .i_abort(i_abort),
+    .i_map(i_map),
+    .i_code_cfg(i_code_cfg),
+    .i_ref_inc(o_ref_inc),
+    .i_ref_bank(o_ref_bank),
+    .i_cw_tvalid(o_cw_tvalid),
+    .i_cw_tready(i_cw_tready),
+    .i_cw_tlast(o_cw_tlast),
+    .i_cw_tuser(o_cw_tuser),
+    .i_ref_dec(o_ref_dec),
+    .i_ref_dec_bank(o_ref_dec_bank)
+);
