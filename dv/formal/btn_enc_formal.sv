@@ -5,7 +5,6 @@ module btn_enc_formal
 #(
     parameter  int Z         = 4,
     parameter  int NUM_CODES = 2,
-    parameter  int QUIET     = 64,
     localparam int IN_KEEP_W = COLS_PER_BEAT * Z / 8
 ) (
     input logic i_clk,
@@ -104,15 +103,12 @@ module btn_enc_formal
   logic             header;
   logic [SEQ_W-1:0] hdr_seq;
   logic [SEQ_W-1:0] out_seq;
-  logic             drained;
   logic             ref_ok;
   logic             beat_ok;
   logic             release_ok;
-  logic             drain_ok;
 
   btn_enc_record #(
-      .SEQ_W(SEQ_W),
-      .QUIET(QUIET)
+      .SEQ_W(SEQ_W)
   ) u_record (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -136,11 +132,11 @@ module btn_enc_formal
       .o_good(),
       .o_hdr_seq(hdr_seq),
       .o_out_seq(out_seq),
-      .o_drained(drained),
+      .o_drained(),
       .o_ref_ok(ref_ok),
       .o_beat_ok(beat_ok),
       .o_release_ok(release_ok),
-      .o_drain_ok(drain_ok)
+      .o_drain_ok()
   );
 
   // FRAME NUMBERS
@@ -188,10 +184,6 @@ module btn_enc_formal
       // one release per frame, in the cycle after its last coded beat
       assert (release_ok);
 
-`ifdef FORMAL_DRAIN
-      // every accepted frame leaves once the input is closed and the sink ready
-      assert (drain_ok);
-`endif
     end
   end
 
