@@ -54,12 +54,9 @@ module btn_ing_formal
 
   // DEVICE UNDER PROOF
   logic                     tready;
-  logic                     in_frame;
-  logic                     frame_end;
   logic                     ref_inc;
   logic                     ref_bank;
   logic                     hdr_err;
-  logic                     len_err;
   logic                     alloc_take;
   logic                     wr_valid;
   logic        [SLOT_W-1:0] wr_slot;
@@ -86,12 +83,12 @@ module btn_ing_formal
       .i_early_term(i_early_term),
       .i_abort(i_abort),
       .i_abort_next(i_abort_next),
-      .o_in_frame(in_frame),
-      .o_frame_end(frame_end),
+      .o_in_frame(),
+      .o_frame_end(),
       .o_ref_inc(ref_inc),
       .o_ref_bank(ref_bank),
       .o_hdr_err(hdr_err),
-      .o_len_err(len_err),
+      .o_len_err(),
       .i_alloc_valid(i_alloc_valid),
       .i_alloc_slot(i_alloc_slot),
       .o_alloc_take(alloc_take),
@@ -112,7 +109,6 @@ module btn_ing_formal
   logic [SEQ_W-1:0] hdr_seq;
   logic [SEQ_W-1:0] take_seq;
   logic [SEQ_W-1:0] done_seq;
-  logic             drained;
   logic             ref_ok;
   logic             err_ok;
   logic             take_ok;
@@ -150,7 +146,7 @@ module btn_ing_formal
       .o_hdr_seq(hdr_seq),
       .o_take_seq(take_seq),
       .o_done_seq(done_seq),
-      .o_drained(drained),
+      .o_drained(),
       .o_ref_ok(ref_ok),
       .o_err_ok(err_ok),
       .o_take_ok(take_ok),
@@ -159,7 +155,6 @@ module btn_ing_formal
       .o_drain_ok(drain_ok)
   );
 
-  logic [SLOTS-1:0] slot_free;
   logic [SLOTS-1:0] slot_taken;
   logic [SLOTS-1:0] slot_queued;
   logic [SLOTS-1:0][SEQ_W-1:0] slot_seq;
@@ -191,7 +186,7 @@ module btn_ing_formal
       .i_head_desc('0),
       .i_free(i_free),
       .i_free_slot(i_free_slot),
-      .o_free(slot_free),
+      .o_free(),
       .o_taken(slot_taken),
       .o_queued(slot_queued),
       .o_popped(),
