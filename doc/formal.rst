@@ -2,8 +2,9 @@ Formal proofs
 =============
 
 The proofs run at the proof size (Z = 4, two cores of two slots, two codes
-per bank), and the statistics and buffer proofs at the small sizes listed
-under parts left out. A proof of the whole top does not converge under
+per bank), the statistics, buffer and ingress proofs at the small sizes
+listed under parts left out, and the governor, which has no size
+parameter, at the product size. A proof of the whole top does not converge under
 k-induction, so each property is proven on the smallest unit that owns it.
 The unit is instantiated from ``rtl/`` unchanged inside a wrapper under
 ``dv/formal/``, and the wrapper drives its inputs from a free environment. The environment
@@ -14,8 +15,10 @@ Yosys reads SystemVerilog through ``read_slang`` and accepts only immediate
 assertions for proofs, so the wrappers check every property as an immediate
 assertion over their own record of the traffic. The same properties are
 written again as concurrent SVA in ``btn_top_sva``, ``btn_ctab_sva``,
-``btn_core_sva``, ``btn_stat_sva``, ``btn_lbuf_sva`` and ``btn_csr_sva``,
-which ``btn_sva_bind.sv`` binds into every top-level testbench build.
+``btn_core_sva``, ``btn_stat_sva``, ``btn_lbuf_sva``, ``btn_csr_sva``,
+``btn_ing_sva`` and ``btn_gov_sva``, which ``btn_sva_bind.sv`` binds into
+every top-level testbench build. ``btn_enc_bind.sv`` binds ``btn_enc_sva``
+into the TRX top-level builds and into the encoder testbench.
 
 Running
 -------
@@ -50,8 +53,9 @@ lost or duplicated.
   complete frame of the stream waits, and it must carry the oldest such frame
   with its slot and the descriptor written with its last word. The ingress
   ports take only offered slots and write the five words of their frames in
-  take order. The dispatcher pops only valid heads and frees only popped
-  slots, one cycle or more after the pop.
+  take order, which ``ing`` proves (see Ingress port). The dispatcher pops
+  only valid heads and frees only popped slots, one cycle or more after the
+  pop.
 - ``disp`` (``btn_disp``). The wrapper numbers the frames of each stream's
   arrival FIFO head in pop order and sends the number in the MCS entry field
   of the descriptor. Every ROB allocation must carry the next number of its
@@ -77,7 +81,8 @@ bank it took at header acceptance.
 - ``ctab`` (``btn_ctab``). Active follows the specification (a valid entry
   of an active map, or of a shadow map with its commit pending, names the
   bank). Referenced is the wrapper's own count of header acceptances less
-  releases by the ROB and by the encoder. Both release ports are free, may
+  releases by the ROB and by the encoder. A header takes the bank of a
+  valid entry of its stream's active map, which ``ing`` and ``enc`` prove. Both release ports are free, may
   fire in the same cycle and release only references still held. No shift
   write, code setting write or block mask write may reach a bank that is
   active or referenced, and the code settings of such a bank must hold.
@@ -339,6 +344,130 @@ shadow map. A commit therefore completes within one frame time of the
 boundary. The frame time is the time a port takes to accept a full-length
 frame at full rate, 5 cycles on the TRX port and 10 cycles on an RX2 port.
 
+Ingress port
+~~~~~~~~~~~~
+
+``ing`` (``btn_ing`` with its word builder) proves that a port keeps the
+rules that the ``lbuf``, ``ctab`` and ``statcap`` proofs assume of it, so
+each of those assumptions is now a proven assertion. The wrapper drives the
+port from a free LLR source, a free active map and code settings, and a free
+buffer. It keeps two records. ``btn_ing_record`` follows the frames on the
+AXI4-Stream port and the good headers in order, and ``btn_lbuf_record``, the
+record of the ``lbuf`` proof, follows the slots that the port takes and the
+words it writes. A header is good when its stream bit names the port's
+stream, its MCS entry is valid and the entry's code is valid.
+
+=====================================================  ==========================================
+Property                                               Assumption it discharges
+=====================================================  ==========================================
+A slot is taken only while the buffer offers one, and  ``lbuf``: a port takes only the slot
+once per good header, at most one header behind        offered to it
+Every word write is the next word of the port's        ``lbuf``: a port writes the five words of
+oldest incomplete frame, in that frame's slot, with a  its frames in take order
+word number below 5
+Every word carries the port's stream and the MCS       ``lbuf``: the descriptor names the port's
+entry and bank of its frame's header                   stream (the bank closes the bank chain)
+A good header raises exactly one bank reference, to    ``ctab``: a header takes the bank of a
+the bank of its valid entry in the active map, and a   valid entry of its stream's active map
+bad header raises none and a header error
+TREADY is low in a cycle in which an abort closes a    ``statcap``: the same rule, for the
+frame                                                  ingress ports
+At most four good frames wait for their last word      none, it bounds the record
+After 96 quiet cycles in a row, every good frame has   none, it shows exactly one frame per good
+its slot and its five words, whether TLAST, its        header, also after an abort or a length
+length or an abort closed it                           error
+=====================================================  ==========================================
+
+A quiet cycle is one in which the port is between frames, TVALID is low, a
+slot is offered and the buffer is ready for a write. The helper invariants
+tie the port state to the record, the beats between the port and the step
+engine to the frames they belong to, and the words in the builder stages,
+the engine's next step and a first beat waiting in the input stage to
+consecutive words of the taken frames, from the oldest one on. A weighted
+count of the work left falls in every quiet cycle (2 for a queued beat, 1
+for a beat in the input stage, 3, 2 and 1 for a word in the three stages,
+and 4 for every step the engine has yet to fire). The proof shows that the
+count plus the quiet cycles so far never exceeds 96, so 96 quiet cycles
+leave no work.
+
+The wrapper assumes only the rules below.
+
+===========================================  ===========================================
+Assumption                                   Reason
+===========================================  ===========================================
+An abort comes one cycle after its           The register block raises the look-ahead
+look-ahead                                   in the setup cycle of an ING_ABORT write
+                                             and the abort in its access cycle
+A valid MCS entry has a shortening of        The register block rejects other
+whole bytes up to 16Z                        MCS_SHADOW writes, and a commit copies the
+                                             shadow map
+A valid code has 4 to 10 rows                The code table rejects other CODE writes
+The buffer offers only a slot that no        Proven by ``lbuf``
+frame holds
+A slot is freed only after the last word     ``lbuf`` proves that only complete frames
+of its frame                                 are popped, and assumes that only popped
+                                             slots are freed (``a_free_popped``)
+Reset in the first cycle only                As in every proof here
+===========================================  ===========================================
+
+The run ``ing_trx`` has the TRX port (8Z lanes, five beats a frame, stream
+0), and ``ing_rx2s0`` and ``ing_rx2s1`` have the RX2 ports (4Z lanes, ten
+beats a frame, streams 0 and 1). The buffer has 4 slots, as in ``lbuf``.
+
+Iteration governor
+~~~~~~~~~~~~~~~~~~
+
+``gov`` proves ``btn_gov`` against its own ports. The settings, the
+occupancy and the core wait input of each stream are free in every cycle.
+The wait input is free, so the result holds for any logic that drives it,
+including a change of the rule that decides when a stream waits for a core
+slot. The properties are:
+
+- The limit is never above 8. It is below 2 only in the cycle after a
+  setting with a step limit below 2, which GOV_LIM accepts (0 to 8). The
+  cores apply max(2, limit), so the cap they use is 2 to 8 in every cycle,
+  but that floor is in ``btn_core`` and outside this proof.
+- A step is entered only in a cycle in which its stream waits for a core
+  slot. With the settings unchanged, the limit does not fall in the cycle
+  after one without a wait, so an egress stall never cuts a frame.
+- In the cycle after one in which occupancy plus hysteresis is below every
+  enabled threshold, the limit is 8.
+
+One helper invariant states the limit as the smallest limit of the entered
+steps under the settings of the cycle before. ``btn_gov`` has no size
+parameter, so the proof runs at the product size.
+
+Encoder
+~~~~~~~
+
+``enc`` (``btn_enc`` with its input, row sum, back-substitution and output
+units) proves the following at Z = 4 with two codes:
+
+- A good header raises exactly one bank reference, to the bank of its valid
+  entry in the active map. This is the ``ctab`` rule for stream 1 in TRX.
+- Every coded beat carries stream 1 and the MCS entry of the oldest accepted
+  frame that has not left, so coded frames leave in acceptance order and
+  none is duplicated.
+- A bank release comes exactly in the cycle after the last coded beat of a
+  frame is accepted, with that frame's bank, so every frame releases its
+  reference once.
+
+Each header carries in its MCS entry field the number of good headers before
+it, modulo 16, so a frame out of order shows on the coded TUSER. The map is
+free, so the entry selects nothing else. A reordering by a multiple of 16
+frames would not show. The helper invariants tie every stage that holds a
+frame (output queue, assembly register, frame being issued, parity stages,
+row sum stage, group stage, frame being split and input queue) to the record,
+oldest first. Every accepted frame that has not left is therefore held in
+order by the stages, and none is dropped or overwritten inside the encoder.
+That a held frame also leaves is not proven (see Parts left out).
+
+The wrapper assumes that a valid MCS entry has a shortening of whole bytes up
+to 16Z, that a valid code is one of the built codes with 4 to 10 rows, and
+reset in the first cycle only. The abort is free, with or without its
+look-ahead, and so are the code-table words. The memories are mapped to
+flops before the proof, so the data bits that no property reads drop out.
+
 Results
 -------
 
@@ -374,6 +503,31 @@ csr_trx       btn_csr       TRX    k-induction, Bitwuzla   2      pass    8 s
 csr_rx2       btn_csr       RX2    k-induction, Bitwuzla   2      pass    7 s
 ============  ============  =====  ======================  =====  ======  ========
 
+The ingress, governor and encoder runs were added last. All three close at
+induction depth 1. The encoder model has its memories mapped to flops, and
+the ingress and encoder runs use Bitwuzla, like the other runs with wide
+records. Their runtimes are from one run of ``make -j2 formal`` with all 20
+proofs, taken at a load average near 24 (three times the machine's cores,
+with two Verilator builds beside it). That run took 24 min 40 s in all,
+2,768 s of proof time and 641 s of solver process time, of which the five
+new runs took 208 s and 57 s. The new runs add about 9% to the process time
+of ``make formal``. Scaled by that share, the 463 s run of the 15 earlier
+proofs above would become about 505 s, which is an estimate and not a
+measurement. The ten minutes aimed at were not met in the loaded run. An
+unused counter was removed from the encoder wrapper after that run, and the
+encoder run then passed again on its own in 175 s (28 s of process time) at
+a load average near 27.
+
+============  ============  =====  ======================  =====  ======  =======  =======
+Run           Unit          Build  Engine                  Depth  Result  Runtime  Process
+============  ============  =====  ======================  =====  ======  =======  =======
+ing_trx       btn_ing       TRX    k-induction, Bitwuzla   1      pass    32 s     8 s
+ing_rx2s0     btn_ing       RX2    k-induction, Bitwuzla   1      pass    43 s     10 s
+ing_rx2s1     btn_ing       RX2    k-induction, Bitwuzla   1      pass    34 s     9 s
+gov           btn_gov       both   k-induction, Yices      1      pass    6 s      1 s
+enc           btn_enc       TRX    k-induction, Bitwuzla   1      pass    93 s     29 s
+============  ============  =====  ======================  =====  ======  =======  =======
+
 We checked that the statistics and buffer wrappers can fail. Each was run
 in bounded mode on a copy of the RTL outside the repository with one planted
 fault, and each run failed:
@@ -384,40 +538,81 @@ fault, and each run failed:
   advances, with a taken slot left free, and with a lone free slot offered
   to both ports.
 
+The ingress, governor and encoder proofs were checked in the same way. Each
+fault below was planted in a copy of the RTL outside the repository, and
+each copy ran in bounded mode with the engine of its proof (20 steps for
+``ing`` and ``enc``, 8 for ``gov``), once with the whole wrapper and once
+with the helper invariants removed. Every run failed, and the table gives
+the first failing step and the assertion that failed.
+
+===========  =========  ====================================  =============  ===============
+Fault        Run        Change in the copy                    Whole          Without
+                                                              wrapper        helpers
+===========  =========  ====================================  =============  ===============
+Short frame  ing_rx2s1  The step engine stops after four      7 (helper)     10 (word order)
+                        words
+Wrong slot   ing_rx2s0  Steps after the first take the slot   7 (helper)     9 (word order)
+                        of the input stage
+Bad header   ing_trx    A bad header raises a reference       1 (reference)  1 (reference)
+Abort beat   ing_trx    TREADY is not held low for an abort   2 (helper)     2 (abort)
+Entry        gov        A step is entered without a wait      1 (entry)      1 (entry)
+Limit 9      gov        The limit is 9 with no step entered   2 (range)      2 (range)
+Hysteresis   gov        A step is left only below the         3 (return)     3 (return)
+                        threshold less twice the hysteresis
+Lost frame   enc        A parity stage moves into a full one  15 (helper)    18 (order)
+Release      enc        A release follows every coded beat    15 (release)   15 (release)
+Bad header   enc        A bad header raises a reference       1 (reference)  1 (reference)
+===========  =========  ====================================  =============  ===============
+
 Every cover statement was reached in one run of ``make formal-cover``
 (105 s in all, same machine and load). ``csr_cover`` (RX2) was added later
 and took 15 s on its own. The table gives the cycle of the first trace that
 reaches each one.
 
-==========  =============================================  =====
-Run         Cover                                          Cycle
-==========  =============================================  =====
-cover_rob   A chosen frame goes back to its list (RX2)     16
-cover_rob   Last egress beat of a stream 1 frame           11
-cover_rob   Third frame of stream 0 leaves                 19
-cover_disp  ROB allocation for stream 1 (RX2)              4
-cover_disp  Third ROB allocation for stream 0              10
-cover_disp  Last load beat of a frame                      9
-cover_ctab  Encoder release of a bank's last reference     6
-cover_ctab  Shift write to bank 0                          9
-cover_core  Slot 0 in its third iteration                  37
-cover_core  Unload start of a frame with max_iter 3        21
-cover_stat  Update of the ending interval in stage B       2
-            after a snapshot
-cover_stat  Watched entry in stages B, C and D at once     4
-cover_stat  Read of the watched entry, nonzero count       5
-cover_lbuf  Every slot held                                3
-cover_lbuf  RX2 write that waits for the other port        3
-cover_lbuf  Head pop of stream 1 (RX2)                     7
-cover_lbuf  Fifth take of stream 0, on a freed slot        9
-cover_lbuf  Third head pop of stream 0                     17
-csr_cover   Nonzero read of each of HDR_DROP0, HDR_DROP1,  3
-            LEN_ERR0 and LEN_ERR1
-csr_cover   STAT read set up in the reset cycle            3
-csr_cover   STAT read with two wait states less than four  5
-            cycles after a snapshot
-csr_cover   STAT read with four wait states                7
-==========  =============================================  =====
+============  =============================================  =====
+Run           Cover                                          Cycle
+============  =============================================  =====
+cover_rob     A chosen frame goes back to its list (RX2)     16
+cover_rob     Last egress beat of a stream 1 frame           11
+cover_rob     Third frame of stream 0 leaves                 19
+cover_disp    ROB allocation for stream 1 (RX2)              4
+cover_disp    Third ROB allocation for stream 0              10
+cover_disp    Last load beat of a frame                      9
+cover_ctab    Encoder release of a bank's last reference     6
+cover_ctab    Shift write to bank 0                          9
+cover_core    Slot 0 in its third iteration                  37
+cover_core    Unload start of a frame with max_iter 3        21
+cover_stat    Update of the ending interval in stage B       2
+              after a snapshot
+cover_stat    Watched entry in stages B, C and D at once     4
+cover_stat    Read of the watched entry, nonzero count       5
+cover_lbuf    Every slot held                                3
+cover_lbuf    RX2 write that waits for the other port        3
+cover_lbuf    Head pop of stream 1 (RX2)                     7
+cover_lbuf    Fifth take of stream 0, on a freed slot        9
+cover_lbuf    Third head pop of stream 0                     17
+csr_cover     Nonzero read of each of HDR_DROP0, HDR_DROP1,  3
+              LEN_ERR0 and LEN_ERR1
+csr_cover     STAT read set up in the reset cycle            3
+csr_cover     STAT read with two wait states less than four  5
+              cycles after a snapshot
+csr_cover     STAT read with four wait states                7
+cover_gov     Limit 2 held through a cycle without a wait    3
+cover_gov     Return to 8 after a cut, stream 1              3
+cover_ingtrx  Bad header that opens a frame                  1
+cover_ingtrx  Abort that marks a queued beat                 2
+cover_ingtrx  Last word of the second frame, length error    15
+cover_ingtrx  Fifth slot take, on a freed slot               18
+cover_ingrx2  The same four covers on RX2 port 1             1, 2,
+                                                             15, 18
+cover_enc     Beat in an abort cycle that opens a frame      2
+cover_enc     Coded beat of the second frame, length error   17
+cover_enc     Second bank release                            20
+============  =============================================  =====
+
+The four new cover runs (``cover_gov``, ``cover_ingtrx``, ``cover_ingrx2``
+and ``cover_enc``) ran side by side at a load average near 20 and took
+2 s, 29 s, 31 s and 38 s.
 
 Helper invariants are assertions in the same wrappers, so they are proven
 together with the properties. The ROB proof ties every entry to a record of
@@ -445,10 +640,22 @@ Parts left out
   allocation, which holds because only the dispatcher takes entries. The
   ROB tag and held counts are otherwise free, and the stream wait output is
   not checked.
-- The ingress is not proven. ``lbuf`` assumes that a port writes the words
-  of its frames in take order, and ``ctab`` assumes that a header takes the
-  bank of a valid entry of its stream's active map. Both rules are checked
-  only by the simulation twins.
+- ``ing`` runs with 4 slots and TDATA at 0, so LLR values, lane masks and
+  the parity realignment are not checked. Its abort and MCS entry rules are
+  rules of the register block that no proof covers, because ``csr`` does not
+  check the abort outputs or the MCS_SHADOW range checks.
+- ``enc`` proves order, references and releases, but not progress. A frame
+  that stayed in the encoder for good would not be found, and the quiet
+  stretch check of its twin (``a_enc_drain``, 256 cycles) runs in
+  simulation only. A progress proof with a weighted work count, as in
+  ``ing``, together with a count of the words in the information queue, was
+  tried. Its induction step had not finished after 25 minutes at a load
+  average near 27 and was stopped. TDATA is 0 and the code-table words are free, so coded
+  bits are not checked, which the encoder testbench does against the model.
+  The TREADY rule that ``statcap`` assumes at an abort is proven for the
+  ingress ports and not for the encoder input.
+- ``gov`` leaves the floor of 2 to ``btn_core`` and the wait rule to the
+  logic that drives the core wait input.
 - ``lbuf`` runs with 4 slots instead of 16. The wrapper follows the FIFO
   pointers by overflow, so the slot count must be a power of two. LLR data
   and load reads are not checked, and the write request is not assumed to
@@ -483,8 +690,9 @@ test. ``btn_ctab_sva`` counts the encoder releases as well as the ROB
 releases, because in TRX builds the encoder holds a bank reference for each
 of its frames.
 
-``a_write_oldest`` and ``a_free_popped`` check in simulation the rules that
-the ``lbuf`` proof assumes of the ingress and of the dispatcher.
+``a_free_popped`` checks in simulation the rule that the ``lbuf`` proof
+assumes of the dispatcher. ``a_write_oldest`` checks the ingress rule that
+``ing`` proves.
 
 We ran ``rates``, ``stat_window`` and ``regs`` on ``trx_z16`` and ``rx2_z16``
 with every twin bound. All six tests passed and no twin fired. The whole
@@ -531,56 +739,102 @@ the testbench expectation.
 ``btn_stat_rmw`` without forwarding from stage D, driven by a random source
 with updates on two entries. It fired within the first 40 cycles.
 
-====================  ==============  =========================================
-Assertion             Bound into      Check
-====================  ==============  =========================================
-a_alloc_order         btn_top         A ROB allocation carries the MCS entry
-                                      and bank of its stream's oldest accepted
-                                      header not yet allocated
-a_row_bank            btn_top         The three row reads after an allocation
-                                      read its bank
-a_release_bank        btn_top         A release follows a last unload beat by
-                                      one cycle with the frame's bank
-a_egress_order        btn_top         Every egress beat carries the MCS entry
-                                      of its stream's oldest frame not yet
-                                      delivered
-a_write_idle_bank     btn_ctab        No shift write to an active or
-                                      referenced bank
-a_commit_at_boundary  btn_ctab        A commit lands exactly when pending at
-                                      a frame boundary
-a_commit_copy         btn_ctab        The landing copies the shadow map
-a_completion_bound    btn_core        A running slot is done within
-                                      4 x M x max_iter + 8 cycles
-a_update_sum          btn_stat_rmw    Every update in stage B adds its
-                                      increment to the count of all earlier
-                                      updates of its bank and entry
-a_read_count          btn_stat_rmw    A read of the frozen bank returns the
-                                      count of its entry
-a_offer_unowned       btn_lbuf        A slot is offered only while no frame
-                                      holds it
-a_offer_distinct      btn_lbuf        The two RX2 ports are never offered the
-                                      same slot
-a_write_progress      btn_lbuf        A write that waits is granted in the
-                                      next cycle
-a_write_oldest        btn_lbuf        A port writes the next word of its
-                                      oldest incomplete frame
-a_head_complete       btn_lbuf        A head is valid exactly while a complete
-                                      frame of its stream waits
-a_head_order          btn_lbuf        A head is the oldest complete frame of
-                                      its stream, with its last descriptor
-a_held_slots          btn_lbuf        The occupancy of each stream equals the
-                                      slots its frames hold
-a_free_popped         btn_lbuf        Only a popped slot is freed
-a_error_count         btn_csr         A read of HDR_DROP or LEN_ERR returns
-                                      the events up to two cycles before its
-                                      PREADY cycle
-a_snapshot_cycle      btn_csr         The snapshot pulse comes exactly in the
-                                      access cycle of a STAT_SNAP write of 1
-a_stat_waits_min      btn_csr         A STAT read has at least two wait states
-a_stat_waits_max      btn_csr         A STAT read has at most two wait states,
-                                      or four right after a snapshot
-a_stat_data           btn_csr         A STAT read returns the data of the
-                                      statistics acknowledge
-a_local_no_wait       btn_csr         A transfer other than a STAT read or a
-                                      code-table access has no wait state
-====================  ==============  =========================================
+``btn_ing_sva``, ``btn_gov_sva`` and ``btn_enc_sva`` were added with the
+ingress, governor and encoder proofs, and share their records with them.
+``btn_lbuf_sva`` already checks the word order of each port
+(``a_write_oldest``). We ran the whole passing lists of ``make toptb-test``
+at Z = 16 with every twin bound, scheduling tests included, through
+``toptb-run`` of ``dv/top/top.mk`` with two jobs. All 57 tests passed on
+``trx_z16`` and all 52 on ``rx2_z16`` (109 in all, in 717 s and 568 s at a
+load average near 25), and no twin fired. The encoder testbench ran its
+seven sets at Z = 16 (those of ``make enc-test``, without the duplex run)
+with ``btn_enc_sva`` bound, and all seven passed. ``a_drain`` waits the 96
+quiet cycles of the proof. ``a_enc_drain`` waits 256, a figure chosen for
+simulation and not proven. The encoder testbench was also built at Z = 16
+from a copy of the RTL outside the repository with the release fault of the
+proof table, with ``+verilator+error+limit`` raised. In the ``rates`` set
+``a_release_after_last`` fired 960 times, and no other twin fired.
+
+========================  ==============  ============================================
+Assertion                 Bound into      Check
+========================  ==============  ============================================
+a_alloc_order             btn_top         A ROB allocation carries the MCS entry and
+                                          bank of its stream's oldest accepted header
+                                          not yet allocated
+a_row_bank                btn_top         The three row reads after an allocation read
+                                          its bank
+a_release_bank            btn_top         A release follows a last unload beat by one
+                                          cycle with the frame's bank
+a_egress_order            btn_top         Every egress beat carries the MCS entry of
+                                          its stream's oldest frame not yet delivered
+a_write_idle_bank         btn_ctab        No shift write to an active or referenced
+                                          bank
+a_commit_at_boundary      btn_ctab        A commit lands exactly when pending at a
+                                          frame boundary
+a_commit_copy             btn_ctab        The landing copies the shadow map
+a_completion_bound        btn_core        A running slot is done within 4 x M x
+                                          max_iter + 8 cycles
+a_update_sum              btn_stat_rmw    Every update in stage B adds its increment
+                                          to the count of all earlier updates of its
+                                          bank and entry
+a_read_count              btn_stat_rmw    A read of the frozen bank returns the count
+                                          of its entry
+a_offer_unowned           btn_lbuf        A slot is offered only while no frame holds
+                                          it
+a_offer_distinct          btn_lbuf        The two RX2 ports are never offered the same
+                                          slot
+a_write_progress          btn_lbuf        A write that waits is granted in the next
+                                          cycle
+a_write_oldest            btn_lbuf        A port writes the next word of its oldest
+                                          incomplete frame
+a_head_complete           btn_lbuf        A head is valid exactly while a complete
+                                          frame of its stream waits
+a_head_order              btn_lbuf        A head is the oldest complete frame of its
+                                          stream, with its last descriptor
+a_held_slots              btn_lbuf        The occupancy of each stream equals the
+                                          slots its frames hold
+a_free_popped             btn_lbuf        Only a popped slot is freed
+a_error_count             btn_csr         A read of HDR_DROP or LEN_ERR returns the
+                                          events up to two cycles before its PREADY
+                                          cycle
+a_snapshot_cycle          btn_csr         The snapshot pulse comes exactly in the
+                                          access cycle of a STAT_SNAP write of 1
+a_stat_waits_min          btn_csr         A STAT read has at least two wait states
+a_stat_waits_max          btn_csr         A STAT read has at most two wait states, or
+                                          four right after a snapshot
+a_stat_data               btn_csr         A STAT read returns the data of the
+                                          statistics acknowledge
+a_local_no_wait           btn_csr         A transfer other than a STAT read or a code-
+                                          table access has no wait state
+a_ref_at_good_header      btn_ing         A reference exactly at a good header, to the
+                                          bank of its valid active entry
+a_err_at_bad_header       btn_ing         A header error exactly at a bad header
+a_take_per_header         btn_ing         A take only of an offered slot, one per good
+                                          header, at most one behind
+a_open_frames             btn_ing         At most four good frames without their last
+                                          word
+a_word_range              btn_ing         A word number below 5
+a_write_header            btn_ing         A write carries the stream, entry and bank
+                                          of its frame's header
+a_drain                   btn_ing         After 96 quiet cycles every good frame is
+                                          written
+a_abort_stall             btn_ing         TREADY low in a cycle in which an abort
+                                          closes a frame
+a_limit_max               btn_gov         The limit is at most 8
+a_limit_floor             btn_gov         The limit is at least 2 after a cycle with
+                                          every step limit 2 or more
+a_enter_on_wait           btn_gov         A step is entered only in a cycle in which
+                                          its stream waits
+a_no_cut_without_wait     btn_gov         With the settings held, the limit does not
+                                          fall after a cycle without a wait
+a_limit_release           btn_gov         The limit is 8 after a cycle below every
+                                          threshold
+a_enc_ref_at_good_header  btn_enc         A reference exactly at a good header, to the
+                                          bank of its valid active entry
+a_coded_order             btn_enc         A coded beat carries the entry of the oldest
+                                          accepted frame not yet sent
+a_release_after_last      btn_enc         A release exactly one cycle after a last
+                                          coded beat, with its bank
+a_enc_drain               btn_enc         After 256 quiet cycles every accepted frame
+                                          has left
+========================  ==============  ============================================
