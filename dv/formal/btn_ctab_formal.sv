@@ -140,9 +140,10 @@ module btn_ctab_formal
   end
 
   // BANK REFERENCES
-  // A header takes the bank of a valid entry of its stream's active map. The
-  // ROB and the encoder release only references that frames still hold, and
-  // both may release the same bank in one cycle.
+  // A header takes the bank of a valid entry of its stream's active map, as
+  // btn_ing_formal and btn_enc_formal prove. The ROB and the encoder release
+  // only references that frames still hold, and both may release the same
+  // bank in one cycle.
   logic [NUM_BANKS-1:0][COUNT_W-1:0] held_r;
   logic [NUM_BANKS-1:0][        1:0] released;
 

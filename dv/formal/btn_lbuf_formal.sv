@@ -164,7 +164,7 @@ module btn_lbuf_formal
   // INGRESS RULES
   // A port takes only the slot offered to it and writes the five words of
   // its frames in take order, so a write goes to the oldest frame of the port
-  // that is not complete.
+  // that is not complete. btn_ing_formal proves these rules of btn_ing.
   always_comb begin
     if (i_rst_n) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
