@@ -646,14 +646,14 @@ Parts left out
   check the abort outputs or the MCS_SHADOW range checks.
 - ``enc`` proves order, references and releases, but not progress. A frame
   that stayed in the encoder for good would not be found, and the quiet
-  stretch check of its twin (``a_enc_drain``, 256 cycles) runs in
-  simulation only. A progress proof with a weighted work count, as in
-  ``ing``, together with a count of the words in the information queue, was
-  tried. Its induction step had not finished after 25 minutes at a load
-  average near 27 and was stopped. TDATA is 0 and the code-table words are free, so coded
-  bits are not checked, which the encoder testbench does against the model.
-  The TREADY rule that ``statcap`` assumes at an abort is proven for the
-  ingress ports and not for the encoder input.
+  stretch check of its twin (``a_enc_drain``, 256 cycles) runs in simulation
+  only. A progress proof with a weighted work count, as in ``ing``, together
+  with a count of the words in the information queue, was tried. Its
+  induction step had not finished after about 24 minutes at a load average
+  near 27 and was stopped. TDATA is 0 and the code-table words are free, so
+  coded bits are not checked, which the encoder testbench does against the
+  model. The TREADY rule that ``statcap`` assumes at an abort is proven for
+  the ingress ports and not for the encoder input.
 - ``gov`` leaves the floor of 2 to ``btn_core`` and the wait rule to the
   logic that drives the core wait input.
 - ``lbuf`` runs with 4 slots instead of 16. The wrapper follows the FIFO
