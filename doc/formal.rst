@@ -506,26 +506,20 @@ csr_rx2       btn_csr       RX2    k-induction, Bitwuzla   2      pass    7 s
 The ingress, governor and encoder runs were added last. All three close at
 induction depth 1. The encoder model has its memories mapped to flops, and
 the ingress and encoder runs use Bitwuzla, like the other runs with wide
-records. Their runtimes are from one run of ``make -j2 formal`` with all 20
-proofs, taken at a load average near 24 (three times the machine's cores,
-with two Verilator builds beside it). That run took 24 min 40 s in all,
-2,768 s of proof time and 641 s of solver process time, of which the five
-new runs took 208 s and 57 s. The new runs add about 9% to the process time
-of ``make formal``. Scaled by that share, the 463 s run of the 15 earlier
-proofs above would become about 505 s, which is an estimate and not a
-measurement. The ten minutes aimed at were not met in the loaded run. An
-unused counter was removed from the encoder wrapper after that run, and the
-encoder run then passed again on its own in 175 s (28 s of process time) at
-a load average near 27.
+records. Their runtimes are from a run of ``make -j2 formal`` with all 20
+proofs at a load average near 20, which took 9 min 12 s in all, 1,044 s of
+proof time and 635 s of solver process time. The five new runs took 57 s
+and 43 s of that. An earlier run of all 20 at a load average near 24, with
+two Verilator builds beside it, took 24 min 40 s.
 
 ============  ============  =====  ======================  =====  ======  =======  =======
 Run           Unit          Build  Engine                  Depth  Result  Runtime  Process
 ============  ============  =====  ======================  =====  ======  =======  =======
-ing_trx       btn_ing       TRX    k-induction, Bitwuzla   1      pass    32 s     8 s
-ing_rx2s0     btn_ing       RX2    k-induction, Bitwuzla   1      pass    43 s     10 s
-ing_rx2s1     btn_ing       RX2    k-induction, Bitwuzla   1      pass    34 s     9 s
-gov           btn_gov       both   k-induction, Yices      1      pass    6 s      1 s
-enc           btn_enc       TRX    k-induction, Bitwuzla   1      pass    93 s     29 s
+ing_trx       btn_ing       TRX    k-induction, Bitwuzla   1      pass    11 s     7 s
+ing_rx2s0     btn_ing       RX2    k-induction, Bitwuzla   1      pass    11 s     8 s
+ing_rx2s1     btn_ing       RX2    k-induction, Bitwuzla   1      pass    11 s     7 s
+gov           btn_gov       both   k-induction, Yices      1      pass    2 s      1 s
+enc           btn_enc       TRX    k-induction, Bitwuzla   1      pass    22 s     20 s
 ============  ============  =====  ======================  =====  ======  =======  =======
 
 We checked that the statistics and buffer wrappers can fail. Each was run
