@@ -186,5 +186,7 @@ synth-units:
 	  sh syn/units/run.sh $$unit 64 1 $(SYN_DIR)/$$unit || exit 1; \
 	done
 
+include syn/pnr/pnr.mk
+
 clean:
 	rm -rf $(BUILD_DIR)

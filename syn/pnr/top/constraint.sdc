@@ -1,0 +1,18 @@
+current_design $::env(DESIGN_NAME)
+
+set clk_period 2500
+set in_max [expr {$clk_period * 0.2}]
+set in_min [expr {$clk_period * 0.02}]
+set out_max [expr {$clk_period * 0.2}]
+set out_min [expr {-$clk_period * 0.02}]
+
+create_clock -name top_clock -period $clk_period [get_ports i_clk]
+set_clock_uncertainty -setup 50 [get_clocks top_clock]
+set_clock_uncertainty -hold 20 [get_clocks top_clock]
+
+# Every port but the clock, reset included
+set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports i_clk]]
+set_input_delay -max $in_max -clock top_clock $inputs
+set_input_delay -min $in_min -clock top_clock $inputs
+set_output_delay -max $out_max -clock top_clock [all_outputs]
+set_output_delay -min $out_min -clock top_clock [all_outputs]
