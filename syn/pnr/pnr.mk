@@ -1,73 +1,110 @@
 # LAYOUT
-# The stock flow on ASAP7 at the WC and BC corners. Each design runs in its
-# own folder under build/pnr, and report.tcl prints its figures and fails on
-# any miss. The core and the rest of the top run apart, at the reduced size
-# PNR_Z, and the top reads the core's abstract as a macro.
+# The stock flow on ASAP7 at the WC and BC corners, each design in its own
+# folder under build/pnr. The core and the top are far past 40,000 cells at
+# every Z, so the layout runs unit by unit from the top's config and SDC
+# (PNR_UNITS). report.tcl prints the figures of a routed run and fails on any
+# miss.
 PNR_DIR = $(abspath $(BUILD_DIR))/pnr
 PNR_CONFIG = $(abspath syn/pnr)
-PNR_Z ?= 4
+PNR_Z ?= 16
 PNR_JOBS ?= 4
+PNR_UNITS ?= btn_lbuf
 PNR_FLOW = env TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile NUM_CORES=$(PNR_JOBS)
 PNR_CORE = $(PNR_FLOW) DESIGN_CONFIG=$(PNR_CONFIG)/core/config.mk WORK_HOME=$(PNR_DIR)/core
 PNR_TOP = $(PNR_FLOW) DESIGN_CONFIG=$(PNR_CONFIG)/top/config.mk WORK_HOME=$(PNR_DIR)/top \
   PNR_CORES=2 PNR_BLACKBOX=btn_core PNR_SUFFIX=_rest
-PNR_CORE_RESULTS = $(PNR_DIR)/core/results/asap7/btn_core_z$(PNR_Z)/base
+PNR_UNIT = $(PNR_FLOW) DESIGN_CONFIG=$(PNR_CONFIG)/top/config.mk WORK_HOME=$(PNR_DIR)/unit \
+  PNR_Z=$(PNR_Z)
 
 # The report's lines start with the design name, PASS or FAIL
 pnr_report = status=0; $(1) run RUN_SCRIPT=$(PNR_CONFIG)/report.tcl RUN_LOG_NAME_STEM=pnr_report \
   > $(2) 2>&1 || status=1; grep -E '^(btn_|PASS|FAIL)' $(2) || tail -20 $(2); exit $$status
 
-.PHONY: pnr pnr-core pnr-top pnr-report
-pnr: pnr-core pnr-top
-	$(MAKE) pnr-report
+.PHONY: pnr pnr-core pnr-size
+pnr: $(addprefix pnr-unit-,$(PNR_UNITS))
 
+pnr-unit-%:
+	mkdir -p $(PNR_DIR)/unit
+	/usr/bin/time -v -o $(PNR_DIR)/unit/flow_$*.time $(PNR_UNIT) PNR_UNIT=$*
+	@$(call pnr_report,$(PNR_UNIT) PNR_UNIT=$*,$(PNR_DIR)/unit/report_$*_z$(PNR_Z).log)
+
+# The whole core at PNR_Z, for a machine that can route it
 pnr-core:
 	mkdir -p $(PNR_DIR)/core
 	/usr/bin/time -v -o $(PNR_DIR)/core/flow_z$(PNR_Z).time $(PNR_CORE) PNR_Z=$(PNR_Z)
-	$(PNR_CORE) PNR_Z=$(PNR_Z) generate_abstract
-
-pnr-top: pnr-core
-	mkdir -p $(PNR_DIR)/top
-	/usr/bin/time -v -o $(PNR_DIR)/top/flow_z$(PNR_Z).time $(PNR_TOP) PNR_Z=$(PNR_Z) \
-	  PNR_CORE_RESULTS=$(PNR_CORE_RESULTS)
-
-pnr-report:
 	@$(call pnr_report,$(PNR_CORE) PNR_Z=$(PNR_Z),$(PNR_DIR)/core/report_z$(PNR_Z).log)
-	@$(call pnr_report,$(PNR_TOP) PNR_Z=$(PNR_Z) PNR_CORE_RESULTS=$(PNR_CORE_RESULTS), \
-	  $(PNR_DIR)/top/report_z$(PNR_Z).log)
 
 # SIZING
 # Synthesis only, for the cell counts that choose between whole, reduced and
-# unit-by-unit runs
+# unit-by-unit runs: the core, and the rest of the top with two cores as
+# black boxes
 pnr-size:
-	$(PNR_CORE) PNR_Z=$(SIZE_Z) synth
-	$(PNR_TOP) PNR_Z=$(SIZE_Z) synth
-	grep -H "Chip area\|cells$$" $(PNR_DIR)/*/reports/asap7/*_z$(SIZE_Z)*/base/synth_stat.txt
+	$(PNR_CORE) PNR_Z=$(PNR_Z) synth
+	$(PNR_TOP) PNR_Z=$(PNR_Z) synth
+	grep -H "cells$$" $(PNR_DIR)/*/reports/asap7/*_z$(PNR_Z)*/base/synth_stat.txt
 
 # GATE LEVEL
-# The netlist of the TRX top with two cores at Z = 16, put together from the
-# synthesis of the core and of the rest of the top
-GL_DIR = $(abspath $(BUILD_DIR))/gl
+# The netlist of the TRX top with two cores, put together from the synthesis
+# of the core and of the rest of the top. GL_Z is the size.
+GL_Z ?= 16
+GL_DIR = $(abspath $(BUILD_DIR))/gl/z$(GL_Z)
 GL_STDCELL = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_CELLS = $(wildcard $(GL_STDCELL)/*RVT*.v) $(GL_STDCELL)/empty.v
-GL_MACROS = $(filter-out %_model.sv,$(wildcard rtl/macros/*.sv)) $(wildcard rtl/macros/*_model.sv)
-GL_CORE = $(PNR_DIR)/core/results/asap7/btn_core_z16/base/1_2_yosys.v
-GL_REST = $(PNR_DIR)/top/results/asap7/btn_trx_z16_c2_rest/base/1_2_yosys.v
+GL_MACROS = $(wildcard rtl/macros/*.sv)
+GL_CORE = $(PNR_DIR)/core/results/asap7/btn_core_z$(GL_Z)/base/1_2_yosys.v
+GL_REST = $(PNR_DIR)/top/results/asap7/btn_trx_z$(GL_Z)_c2_rest/base/1_2_yosys.v
 GL_NETLIST = $(GL_REST) $(GL_CORE)
 
 $(GL_CORE):
-	$(PNR_CORE) PNR_Z=16 synth
+	$(PNR_CORE) PNR_Z=$(GL_Z) synth
 $(GL_REST):
-	$(PNR_TOP) PNR_Z=16 synth
+	$(PNR_TOP) PNR_Z=$(GL_Z) synth
 
 .PHONY: gl gl-reset gl-test
 gl: gl-reset gl-test
 
 gl-reset: $(GL_NETLIST)
 	mkdir -p $(GL_DIR)/reset
-	iverilog -g2012 -o $(GL_DIR)/reset/sim -s btn_gl_reset_tb dv/gl/btn_gl_reset_tb.sv \
-	  $(GL_NETLIST) $(GL_MACROS) $(GL_CELLS) > $(GL_DIR)/reset/build.log 2>&1 || \
-	  (tail -20 $(GL_DIR)/reset/build.log; exit 1)
+	iverilog -g2012 -o $(GL_DIR)/reset/sim -s btn_gl_reset_tb -P btn_gl_reset_tb.Z=$(GL_Z) \
+	  dv/gl/btn_gl_reset_tb.sv $(GL_NETLIST) $(GL_MACROS) $(GL_CELLS) \
+	  > $(GL_DIR)/reset/build.log 2>&1 || (tail -20 $(GL_DIR)/reset/build.log; exit 1)
 	vvp -n $(GL_DIR)/reset/sim > $(GL_DIR)/reset/sim.log 2>&1
 	grep -E '^(after reset|ERROR|TEST)' $(GL_DIR)/reset/sim.log
 	grep -q '^TEST PASSED' $(GL_DIR)/reset/sim.log
+
+# One top-level test in Verilator on the TRX top with two cores at Z = 16,
+# with the units of GL_UNITS taken from their synthesized netlists and the
+# rest from the RTL. The platform's flop models are UDP tables, which
+# Verilator cannot read, so Yosys writes flop models from the Liberty file in
+# their place. The bound assertions need the RTL's internal names and are left
+# out. Parameters set on a netlist module have no match there and are ignored.
+GL_UNITS = btn_lbuf
+GL_UNIT_RTL = btn_lbuf.sv btn_lbuf_fifo.sv
+GL_UNIT_NETLISTS = $(foreach unit,$(GL_UNITS), \
+  $(PNR_DIR)/unit/results/asap7/$(unit)_trx_z16/base/1_2_yosys.v)
+GL_SEQ_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+GL_VERILATOR_CELLS = $(filter-out %SEQ_RVT_TT_220101.v,$(GL_CELLS)) $(GL_TEST_DIR)/seq_cells.v
+GL_TEST_DIR = $(abspath $(BUILD_DIR))/gl/test
+GL_TB = $(GL_TEST_DIR)/trx_z16_c2/obj/btn_top_tb
+GL_TESTS ?= rates
+
+$(PNR_DIR)/unit/results/asap7/%_trx_z16/base/1_2_yosys.v:
+	$(PNR_UNIT) PNR_Z=16 PNR_UNIT=$* synth
+
+$(GL_TEST_DIR)/seq_cells.v: $(GL_SEQ_LIB)
+	mkdir -p $(GL_TEST_DIR)
+	yosys -q -p 'read_liberty -ignore_miss_func $<; write_verilog -noattr $@'
+
+$(GL_TB): $(GL_UNIT_NETLISTS) $(GL_TEST_DIR)/seq_cells.v
+	rm -f $@
+	mkdir -p $(GL_TEST_DIR)/trx_z16_c2
+	$(VERILATOR) --binary --timing --x-initial unique --x-assign unique -Wno-fatal -Wno-lint \
+	  -Wno-style -Wno-SPECIFYIGN -Wno-PINNOTFOUND --timescale 1ns/1ps --top-module btn_top_tb \
+	  -GZ=16 -GNUM_CORES=2 -j 2 -MAKEFLAGS OPT_FAST=-O1 \
+	  $(addprefix rtl/,$(filter-out $(GL_UNIT_RTL),$(shell cat rtl/btn_trx.f))) \
+	  dv/top/btn_tb_pkg.sv dv/top/btn_top_tb.sv $(GL_UNIT_NETLISTS) $(GL_VERILATOR_CELLS) \
+	  --Mdir $(GL_TEST_DIR)/trx_z16_c2/obj -o btn_top_tb > $(GL_TEST_DIR)/trx_z16_c2/build.log 2>&1 || \
+	  (tail -20 $(GL_TEST_DIR)/trx_z16_c2/build.log; exit 1)
+
+gl-test: $(GL_TB)
+	cd dv/top && $(PYTHON) top_tests.py --build-dir $(GL_TEST_DIR) --run trx_z16_c2 $(GL_TESTS)

@@ -3,15 +3,26 @@ PNR_Z ?= 16
 PNR_CORES ?= 2
 PNR_RTL ?= $(abspath $(dir $(DESIGN_CONFIG))../../../rtl)
 
+# PNR_UNIT names one unit of the top for a run of its own, with the
+# parameters that the top gives it
+unit_params.btn_lbuf = -G Z=$(PNR_Z) -G NUM_PORTS=$(if $(filter rx2,$(PNR_BUILD)),2,1)
+
 export PLATFORM = asap7
+ifeq ($(PNR_UNIT),)
 export DESIGN_NAME = btn_$(PNR_BUILD)
 export DESIGN_NICKNAME = btn_$(PNR_BUILD)_z$(PNR_Z)_c$(PNR_CORES)$(PNR_SUFFIX)
+TOP_PARAMS = -G Z=$(PNR_Z) -G NUM_CORES=$(PNR_CORES)
+else
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)_$(PNR_BUILD)_z$(PNR_Z)
+TOP_PARAMS = $(unit_params.$(PNR_UNIT))
+endif
 
 export VERILOG_FILES = $(addprefix $(PNR_RTL)/,$(shell cat $(PNR_RTL)/btn_$(PNR_BUILD).f))
 export SDC_FILE = $(abspath $(dir $(DESIGN_CONFIG)))/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_SLANG_ARGS = -G Z=$(PNR_Z) -G NUM_CORES=$(PNR_CORES) --unroll-limit=1000000
+export SYNTH_SLANG_ARGS = $(TOP_PARAMS) --unroll-limit=1000000
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 0
 export ADDER_MAP_FILE =
@@ -27,18 +38,10 @@ export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(ma
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# The cores as macros, from the abstract that the core run writes. They stay
-# out of ADDITIONAL_LIBS, which has one view per cell, and join each corner.
-ifneq ($(PNR_CORE_RESULTS),)
-export ADDITIONAL_LEFS += $(PNR_CORE_RESULTS)/btn_core.lef
-CORE_WC_LIB = $(PNR_CORE_RESULTS)/btn_core_WC.lib
-CORE_BC_LIB = $(PNR_CORE_RESULTS)/btn_core_BC.lib
-endif
-
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(CORE_WC_LIB)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(CORE_BC_LIB)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.5
