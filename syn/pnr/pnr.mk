@@ -53,12 +53,19 @@ GL_CELLS = $(wildcard $(GL_STDCELL)/*RVT*.v) $(GL_STDCELL)/empty.v
 GL_MACROS = $(wildcard rtl/macros/*.sv)
 GL_CORE = $(PNR_DIR)/core/results/asap7/btn_core_z$(GL_Z)/base/1_2_yosys.v
 GL_REST = $(PNR_DIR)/top/results/asap7/btn_trx_z$(GL_Z)_c2_rest/base/1_2_yosys.v
-GL_NETLIST = $(GL_REST) $(GL_CORE)
+GL_NETLIST = $(GL_DIR)/rest.v $(GL_CORE)
 
 $(GL_CORE):
 	$(PNR_CORE) PNR_Z=$(GL_Z) synth
 $(GL_REST):
-	$(PNR_TOP) PNR_Z=$(GL_Z) synth
+	-$(PNR_TOP) PNR_Z=$(GL_Z) synth
+
+# The flow writes the RTL parameters on each black-box core, which Icarus
+# refuses on the core's netlist, so they are cut from the instances. OpenSTA
+# refuses them too, so the flow stops after writing this netlist.
+$(GL_DIR)/rest.v: $(GL_REST)
+	mkdir -p $(GL_DIR)
+	sed -e '/^  btn_core #($$/,/^  ) /{/^  ) /!d;s/^  ) /  btn_core /;}' $< > $@
 
 .PHONY: gl gl-reset gl-test
 gl: gl-reset gl-test

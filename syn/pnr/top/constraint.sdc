@@ -13,6 +13,13 @@ set_clock_uncertainty -hold 20 [get_clocks top_clock]
 # Every port but the clock, reset included
 set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports i_clk]]
 set_input_delay -max $in_max -clock top_clock $inputs
-set_input_delay -min $in_min -clock top_clock $inputs
 set_output_delay -max $out_max -clock top_clock [all_outputs]
-set_output_delay -min $out_min -clock top_clock [all_outputs]
+
+# The registers on the other side of each port sit on the same clock tree,
+# so the port delays count from the clock at a register of this design (the
+# tool keeps one reference for both limits). Counted from the clock's source
+# instead, every input into a RAM macro needed about 200 ps of hold
+# buffering.
+set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
+set_input_delay -min $in_min -clock top_clock -reference_pin $reference $inputs
+set_output_delay -min $out_min -clock top_clock -reference_pin $reference [all_outputs]
