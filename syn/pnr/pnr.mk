@@ -45,8 +45,9 @@ pnr-size:
 
 # GATE LEVEL
 # The netlist of the TRX top with two cores, put together from the synthesis
-# of the core and of the rest of the top. GL_Z is the size.
-GL_Z ?= 16
+# of the core and of the rest of the top. GL_Z is the size, 4 because the
+# flow did not finish the core at Z = 16 on this machine.
+GL_Z ?= 4
 GL_DIR = $(abspath $(BUILD_DIR))/gl/z$(GL_Z)
 GL_STDCELL = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_CELLS = $(wildcard $(GL_STDCELL)/*RVT*.v) $(GL_STDCELL)/empty.v

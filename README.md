@@ -79,11 +79,14 @@ make model       # accuracy of the fixed-point model (outside CI)
 make toptb-long  # long throughput runs (outside CI)
 make toptb-gov   # the governor target at Z = 64 (outside CI)
 make synth       # core and top timing at Z = 64 (outside CI, hours)
+make pnr         # layout unit by unit on ASAP7 (outside CI)
+make gl          # gate-level reset from X and one top-level test (outside CI)
 ```
 
 The proofs and what each leaves out are in [doc/formal.rst](doc/formal.rst),
 the synthesis runs and the RAM macro mapping in
-[doc/synthesis.rst](doc/synthesis.rst), the tests in
+[doc/synthesis.rst](doc/synthesis.rst), the layout and gate-level runs in
+[doc/layout.rst](doc/layout.rst), the tests in
 [doc/testplan.rst](doc/testplan.rst), and the coverage measure in
 [doc/coverage.rst](doc/coverage.rst).
 
@@ -116,12 +119,22 @@ customer's figures and are not adjusted to results.
 | Mutants in CI, 36 planted one-line faults: the 30 first drawn (two of them replaced after their lines were removed), 3 for the encoder and 3 for the statistics | every fault caught, proved equivalent or waived with a reason | 33 caught, row 25 proved equivalent by eqy (Z = 4, two slots, submodules as black boxes, sby on the 8 of 105 partitions that differ, 42 s), row 34 proved equivalent from reset by a SymbiYosys miter and counted as a waiver, row 19 waived (not visible at the ports). 36 rows in 453 s within the CI run | `make mutants` |
 | Frame-path units at Z = 64 (dispatcher, ROB, code table, registers), RAMs as timed black boxes, on an earlier revision without the governor, dispatch policy and new registers | 2.5 ns | no negative slack, worst 645 ps (an input-to-output path of the dispatcher) | `make synth-units` |
 | Units at Z = 64 on their own, RAMs on macros, ASAP7 slow corner, before placement: statistics, register block, encoder, governor, ingress, LLR buffer | 2.5 ns | worst slack 961.7 ps (statistics), 675.2 ps (registers), 396.7 ps (encoder), 1,138.5 ps (governor), 384.1 ps (ingress, TRX), 116.0 ps (LLR buffer, RX2, after the write addresses were formed ahead of the port grant; -94.0 ps before) | `make synth-units` |
+| Gate level: reset from X of the TRX top with two cores at Z = 4, synthesized netlist (572,348 cells, 45 macros) in Icarus with the platform's cell models | every control output known when reset ends | TVALID, TREADY, PREADY, PSLVERR and the interrupt known on each of the 64 cycles after reset. Z = 16 not run, see known issues | `make gl-reset` |
+| Gate level: one top-level test on the synthesized netlist | `rates` passes | passed (40 frames) on the TRX top with two cores at Z = 16 with the LLR buffer's netlist and the rest in RTL, Verilator | `make gl-test` |
+| Layout, btn_lbuf (TRX) at Z = 16, 6,122 cells and 20 macros, ASAP7 WC and BC | every net routed, no DRC, no negative setup or hold slack | not reached. First run: stopped in CTS at 2,200 hold buffers (-202 ps into the macros' write data). Second run: through CTS (1,101.7 ps setup slack at WC), global routing congested (weighted 1.83 after placement) and not finished | `make pnr` |
 
 ## Known issues
 
 Features not built yet:
 
-- Layout (`make pnr`).
+- Layout of the core and of the top. Synthesis in the flow gives 187,237
+  cells for one core at Z = 4, the smallest size the RTL takes, and 197,874
+  for the rest of the TRX top with two cores at Z = 4, far past the 40,000
+  cells that route in a session here. `make pnr` therefore lays out the top
+  unit by unit from its own config and SDC, and only the LLR buffer has been
+  run. The other units and the core's modules are not set up, and no path of
+  the core's P1 or P4 stages has been placed (see
+  [doc/layout.rst](doc/layout.rst)).
 - The formal proofs cover the ROB, dispatcher, code table, core, LLR buffer,
   statistics unit and register block on their own, not the ingress, the
   governor or the encoder. The register block proof leaves the code-table
@@ -157,11 +170,29 @@ Targets missed or not measured:
   The CI machine has run the same stages more slowly.
 - Coverage counts procedural blocks only, so logic in `assign` statements is
   outside the figure (see [doc/coverage.rst](doc/coverage.rst)).
+- The gate-level checks do not run on the whole top at Z = 16. The flow's
+  synthesis of the core at Z = 16 was stopped after 84 minutes (561,144
+  gates before mapping), so `make gl-reset` runs at Z = 4. A Verilator build
+  of the whole top would not fit, and `rates` fails at Z = 4 on the RTL too
+  (TKEEP, see below), so `make gl-test` runs the Z = 16 top with only the LLR
+  buffer from its netlist.
+- The layout of the LLR buffer (TRX, Z = 16) has not reached routing's end
+  in two runs. Its 20 macros take 640-bit write and read buses, and
+  placement could not reach its routability target. See
+  [doc/layout.rst](doc/layout.rst).
+- OpenSTA and Icarus refuse the parameters that the flow writes on the
+  black-box cores of the rest of the top (STA-0171), so the top cannot yet be
+  laid out with its cores as macros.
 
 No top-level test is a known failure at present (`make toptb-known-fail`
 runs the empty lists).
 
 Weaknesses found by review:
+
+- The layout's port delays count from the clock at the first register that
+  OpenSTA lists, which stands for the registers on the far side of every
+  port. The reset bench holds every input idle and checks control outputs
+  only.
 
 - With the reset thresholds only one RX2 stream can reach a governor step
   when both are overloaded, because the two share 16 buffer slots.
