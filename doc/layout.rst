@@ -35,18 +35,18 @@ The port delays count from the clock at a register of the design
 side of each port sit on the same clock tree, so they see the same insertion
 delay. The first layout of the LLR buffer counted from the source. Its
 inputs drive the write data of the RAM macros directly, and 2,517 endpoints
-missed hold by up to 202 ps after the clock tree was built. The flow stopped
-at its limit of 2,200 hold buffers (RSZ-0060).
+missed hold after the clock tree was built. The flow stopped at its limit of
+2,200 hold buffers (RSZ-0060) with -202 ps left.
 
 There are no timing exceptions.
 
 Size of the runs
 ----------------
 
-About 30,000 cells route in an hour on this machine, and a block past
+About 30,000 cells have been seen to route in an hour here, and a block past
 40,000 cells may be laid out at a reduced size or unit by unit. We sized the
 designs with the flow's own synthesis before any layout. The core is far
-past the limit even at Z = 4, the smallest size the RTL takes, so neither
+past the limit even at Z = 4, the smallest size we build and test, so neither
 the core nor the top can be laid out whole or at a reduced size. The layout
 runs unit by unit instead.
 
@@ -175,7 +175,7 @@ Results
      - not finished. The first run stopped in CTS at the limit of 2,200 hold
        buffers (2,517 endpoints, -202 ps at the macros' write data). The
        second, with the port delays counted from a register's clock, passed
-       CTS with 1,651 hold buffers and 1,101.7 ps of setup slack at WC, but
+       CTS with 1,651 hold buffers and a worst setup slack of 1,101.7 ps, but
        placement ended with a weighted routing congestion of 1.83 and global
        routing was still in its overflow iterations when this was written
      - ``make pnr``

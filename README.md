@@ -121,14 +121,14 @@ customer's figures and are not adjusted to results.
 | Units at Z = 64 on their own, RAMs on macros, ASAP7 slow corner, before placement: statistics, register block, encoder, governor, ingress, LLR buffer | 2.5 ns | worst slack 961.7 ps (statistics), 675.2 ps (registers), 396.7 ps (encoder), 1,138.5 ps (governor), 384.1 ps (ingress, TRX), 116.0 ps (LLR buffer, RX2, after the write addresses were formed ahead of the port grant; -94.0 ps before) | `make synth-units` |
 | Gate level: reset from X of the TRX top with two cores at Z = 4, synthesized netlist (572,348 cells, 45 macros) in Icarus with the platform's cell models | every control output known when reset ends | TVALID, TREADY, PREADY, PSLVERR and the interrupt known on each of the 64 cycles after reset. Z = 16 not run, see known issues | `make gl-reset` |
 | Gate level: one top-level test on the synthesized netlist | `rates` passes | passed (40 frames) on the TRX top with two cores at Z = 16 with the LLR buffer's netlist and the rest in RTL, Verilator | `make gl-test` |
-| Layout, btn_lbuf (TRX) at Z = 16, 6,122 cells and 20 macros, ASAP7 WC and BC | every net routed, no DRC, no negative setup or hold slack | not reached. First run: stopped in CTS at 2,200 hold buffers (-202 ps into the macros' write data). Second run: through CTS (1,101.7 ps setup slack at WC), global routing congested (weighted 1.83 after placement) and not finished | `make pnr` |
+| Layout, btn_lbuf (TRX) at Z = 16, 6,122 cells and 20 macros, ASAP7 WC and BC | every net routed, no DRC, no negative setup or hold slack | not reached. First run: stopped in CTS at 2,200 hold buffers (-202 ps into the macros' write data). Second run: through CTS (worst setup slack 1,101.7 ps), global routing congested (weighted 1.83 after placement) and not finished | `make pnr` |
 
 ## Known issues
 
 Features not built yet:
 
 - Layout of the core and of the top. Synthesis in the flow gives 187,237
-  cells for one core at Z = 4, the smallest size the RTL takes, and 197,874
+  cells for one core at Z = 4, the smallest size we build and test, and 197,874
   for the rest of the TRX top with two cores at Z = 4, far past the 40,000
   cells that route in a session here. `make pnr` therefore lays out the top
   unit by unit from its own config and SDC, and only the LLR buffer has been
