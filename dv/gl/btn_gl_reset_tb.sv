@@ -93,8 +93,8 @@ module btn_gl_reset_tb;
       #1.0;
       // Icarus returns 1 from $isunknown of a concatenation even when every bit is known
       if ((^{llr_tready, out_tvalid, enc_tready, cw_tvalid, pready, pslverr, irq}) === 1'bx) begin
-        $display("ERROR cycle %0d after reset: llr_tready %b out_tvalid %b enc_tready %b",
-                 cycle, llr_tready, out_tvalid, enc_tready);
+        $display("ERROR cycle %0d after reset: llr_tready %b out_tvalid %b enc_tready %b", cycle,
+                 llr_tready, out_tvalid, enc_tready);
         $display("ERROR   cw_tvalid %b pready %b pslverr %b irq %b", cw_tvalid, pready, pslverr,
                  irq);
         errors++;
