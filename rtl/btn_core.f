@@ -6,5 +6,7 @@ btn_ram_1p.sv
 btn_cnu.sv
 btn_core_map.sv
 btn_core_app.sv
+btn_core_stage.sv
+btn_core_turn.sv
 btn_core_unload.sv
 btn_core.sv

@@ -4,6 +4,7 @@ module btn_core
 #(
     parameter int Z = 64,
     parameter int SLOTS = 4,
+    parameter int NUM_CORES = 8,  // cores sharing the unload bus, for the wait bounds
     localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1
 ) (
     input logic i_clk,
@@ -11,12 +12,16 @@ module btn_core
 
     // LOAD BUS
     input  logic                                    i_load_valid,
-    input  logic        [               SLOT_W-1:0] i_load_slot,
     input  logic        [                      1:0] i_load_beat,
     input  logic        [COLS_PER_BEAT*Z*LLR_W-1:0] i_load_llr,
     input  row_t        [        ROWS_PER_BEAT-1:0] i_load_rows,
     input  core_frame_t                             i_load_frame,
+    output logic                                    o_stage_free,
     output logic        [                SLOTS-1:0] o_slot_free,
+    output logic                                    o_idle,
+    output logic                                    o_slot_release,
+    output logic                                    o_slot_release_stream,
+    output logic        [               STOP_W-1:0] o_next_stop,
 
     // ITERATION LIMIT PER STREAM
     input logic [NUM_STREAMS-1:0][ITER_W-1:0] i_limit,
@@ -87,91 +92,111 @@ module btn_core
   assign p0_slot   = SLOT_W'(p0_phase);
 
   // SLOT STATE
-  slot_state_e  [  SLOTS-1:0]                              state_r;
-  slot_state_e  [  SLOTS-1:0]                              state_nxt;
-  core_frame_t  [  SLOTS-1:0]                              frame_r;
-  row_t         [  SLOTS-1:0][MAX_ROWS-1:0]                rows_r;
-  logic         [  SLOTS-1:0][ LAYER_W-1:0]                layer_r;  // next layer at P0
-  logic         [  SLOTS-1:0][ LAYER_W-1:0]                layer_nxt;
-  logic         [  SLOTS-1:0][ LAYER_W-1:0]                row_r;  // its row
-  logic         [  SLOTS-1:0][ LAYER_W-1:0]                row_nxt;
-  logic         [  SLOTS-1:0]                              first_r;  // P0 in the first iteration
-  logic         [  SLOTS-1:0]                              first_nxt;
-  logic         [  SLOTS-1:0][  ITER_W-1:0]                iter_r;  // iterations finished
-  logic         [  SLOTS-1:0][  ITER_W-1:0]                iter_nxt;
-  logic         [  SLOTS-1:0]                              fail_r;  // current iteration not clean
-  logic         [  SLOTS-1:0]                              fail_nxt;
-  logic         [  SLOTS-1:0]                              clean_r;
-  logic         [  SLOTS-1:0]                              clean_nxt;
-  logic         [  SLOTS-1:0]                              cut_r;
-  logic         [  SLOTS-1:0]                              cut_nxt;
+  slot_state_e  [   SLOTS-1:0]                              state_r;
+  slot_state_e  [   SLOTS-1:0]                              state_nxt;
+  core_frame_t  [   SLOTS-1:0]                              frame_r;
+  row_t         [   SLOTS-1:0][MAX_ROWS-1:0]                rows_r;
+  logic         [   SLOTS-1:0][ LAYER_W-1:0]                layer_r;  // next layer at P0
+  logic         [   SLOTS-1:0][ LAYER_W-1:0]                layer_nxt;
+  logic         [   SLOTS-1:0][ LAYER_W-1:0]                row_r;  // its row
+  logic         [   SLOTS-1:0][ LAYER_W-1:0]                row_nxt;
+  logic         [   SLOTS-1:0]                              first_r;  // P0 in the first iteration
+  logic         [   SLOTS-1:0]                              first_nxt;
+  logic         [   SLOTS-1:0][  ITER_W-1:0]                iter_r;  // iterations finished
+  logic         [   SLOTS-1:0][  ITER_W-1:0]                iter_nxt;
+  logic         [   SLOTS-1:0]                              fail_r;  // current iteration not clean
+  logic         [   SLOTS-1:0]                              fail_nxt;
+  logic         [   SLOTS-1:0]                              clean_r;
+  logic         [   SLOTS-1:0]                              clean_nxt;
+  logic         [   SLOTS-1:0]                              cut_r;
+  logic         [   SLOTS-1:0]                              cut_nxt;
 
   // PIPELINE REGISTERS
-  logic                                                    p1_valid_r;
-  logic         [ SLOT_W-1:0]                              p1_slot_r;
-  logic         [LAYER_W-1:0]                              p1_layer_r;
-  logic                                                    p1_first_r;
-  logic                                                    p1_last_r;
-  lane_select_t                                            p1_select_r;
-  logic         [  LANES-1:0]                              p1_lanes_r;
-  logic         [  LANES-1:0][      ZW-1:0]                p1_rotate_r;
-  col_mask_t                                               p1_cols_r;
-  col_shift_t                                              p1_shift_r;
+  logic                                                     p1_valid_r;
+  logic         [  SLOT_W-1:0]                              p1_slot_r;
+  logic         [ LAYER_W-1:0]                              p1_layer_r;
+  logic                                                     p1_first_r;
+  logic                                                     p1_last_r;
+  lane_select_t                                             p1_select_r;
+  logic         [   LANES-1:0]                              p1_lanes_r;
+  logic         [   LANES-1:0][      ZW-1:0]                p1_rotate_r;
+  col_mask_t                                                p1_cols_r;
+  col_shift_t                                               p1_shift_r;
 
-  logic                                                    p2_valid_r;
-  logic         [ SLOT_W-1:0]                              p2_slot_r;
-  logic         [LAYER_W-1:0]                              p2_layer_r;
-  logic                                                    p2_last_r;
-  lane_select_t                                            p2_select_r;
-  logic         [  LANES-1:0]                              p2_lanes_r;
-  col_mask_t                                               p2_cols_r;
-  col_shift_t                                              p2_shift_r;
-  lane_app_t                                               p2_q_r;
-  lane_bits_t                                              p2_hard_r;
-  logic         [  LANES-1:0][       Z-1:0][MSG_MAG_W-1:0] p2_mag_r;
-  logic         [      Z-1:0]                              p2_fail_r;
+  logic                                                     p2_valid_r;
+  logic         [  SLOT_W-1:0]                              p2_slot_r;
+  logic         [ LAYER_W-1:0]                              p2_layer_r;
+  logic                                                     p2_last_r;
+  lane_select_t                                             p2_select_r;
+  logic         [   LANES-1:0]                              p2_lanes_r;
+  col_mask_t                                                p2_cols_r;
+  col_shift_t                                               p2_shift_r;
+  lane_app_t                                                p2_q_r;
+  lane_bits_t                                               p2_hard_r;
+  logic         [   LANES-1:0][       Z-1:0][MSG_MAG_W-1:0] p2_mag_r;
+  logic         [       Z-1:0]                              p2_fail_r;
 
-  logic                                                    p3_valid_r;
-  logic         [ SLOT_W-1:0]                              p3_slot_r;
-  logic         [LAYER_W-1:0]                              p3_layer_r;
-  logic                                                    p3_last_r;
-  lane_select_t                                            p3_select_r;
-  logic         [  LANES-1:0]                              p3_lanes_r;
-  col_mask_t                                               p3_cols_r;
-  col_shift_t                                              p3_shift_r;
-  lane_app_t                                               p3_q_r;
-  lane_bits_t                                              p3_hard_r;
-  logic                                                    p3_fail_r;
+  logic                                                     p3_valid_r;
+  logic         [  SLOT_W-1:0]                              p3_slot_r;
+  logic         [ LAYER_W-1:0]                              p3_layer_r;
+  logic                                                     p3_last_r;
+  lane_select_t                                             p3_select_r;
+  logic         [   LANES-1:0]                              p3_lanes_r;
+  col_mask_t                                                p3_cols_r;
+  col_shift_t                                               p3_shift_r;
+  lane_app_t                                                p3_q_r;
+  lane_bits_t                                               p3_hard_r;
+  logic                                                     p3_fail_r;
 
-  logic                                                    p4_valid_r;
-  logic         [ SLOT_W-1:0]                              p4_slot_r;
-  logic                                                    p4_last_r;
-  lane_select_t                                            p4_select_r;
-  logic         [  LANES-1:0]                              p4_lanes_r;
-  col_mask_t                                               p4_cols_r;
-  col_shift_t                                              p4_shift_r;
-  lane_app_t                                               p4_q_r;
-  lane_bits_t                                              p4_hard_r;
-  logic                                                    p4_fail_r;
-  cnu_msg_t     [      Z-1:0]                              p4_msg_r;
+  logic                                                     p4_valid_r;
+  logic         [  SLOT_W-1:0]                              p4_slot_r;
+  logic                                                     p4_last_r;
+  lane_select_t                                             p4_select_r;
+  logic         [   LANES-1:0]                              p4_lanes_r;
+  col_mask_t                                                p4_cols_r;
+  col_shift_t                                               p4_shift_r;
+  lane_app_t                                                p4_q_r;
+  lane_bits_t                                               p4_hard_r;
+  logic                                                     p4_fail_r;
+  cnu_msg_t     [       Z-1:0]                              p4_msg_r;
 
-  // LOAD
-  logic                                                    load_first;
-  logic                                                    load_last;
+  // LOAD STAGE
+  logic                                                     stage_empty;
+  logic                                                     stage_full;
+  logic         [NUM_COLS-1:0][       Z-1:0][    LLR_W-1:0] stage_llr;
+  row_t         [MAX_ROWS-1:0]                              stage_rows;
+  core_frame_t                                              stage_frame;
+  logic         [  STOP_W-1:0]                              stage_budget;
+  logic                                                     enter;
+  logic         [  SLOT_W-1:0]                              enter_slot;
 
-  assign load_first = i_load_valid && i_load_beat == 2'd0;
-  assign load_last  = i_load_valid && i_load_beat == 2'(LOAD_BEATS - 1);
+  btn_core_stage #(
+      .Z(Z)
+  ) u_stage (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_load_valid(i_load_valid),
+      .i_load_beat (i_load_beat),
+      .i_load_llr  (i_load_llr),
+      .i_load_rows (i_load_rows),
+      .i_load_frame(i_load_frame),
+      .o_empty     (stage_empty),
+      .o_full      (stage_full),
+      .i_take      (enter),
+      .o_llr       (stage_llr),
+      .o_rows      (stage_rows),
+      .o_frame     (stage_frame),
+      .o_budget    (stage_budget)
+  );
 
+  assign o_stage_free = stage_empty;
+
+  // The staged frame's rows and settings enter the slot with its LLRs.
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (load_first && i_load_slot == SLOT_W'(slot)) begin
-        frame_r[slot] <= i_load_frame;
-      end
-      for (int row = 0; row < MAX_ROWS; row++) begin
-        if (i_load_valid && i_load_slot == SLOT_W'(slot)
-            && row / ROWS_PER_BEAT == int'(i_load_beat)) begin
-          rows_r[slot][row] <= i_load_rows[row%ROWS_PER_BEAT];
-        end
+      if (enter && enter_slot == SLOT_W'(slot)) begin
+        frame_r[slot] <= stage_frame;
+        rows_r[slot]  <= stage_rows;
       end
     end
   end
@@ -269,39 +294,38 @@ module btn_core
   end
 
   // APP REGISTERS
-  logic      [       SLOT_W-1:0]        unload_slot;
-  logic      [              1:0]        unload_read_beat;
-  logic      [COLS_PER_BEAT-1:0][Z-1:0] unload_hard;
-  logic      [COLS_PER_BEAT-1:0][Z-1:0] unload_channel;
-  lane_app_t                            p1_app;
-  lane_app_t                            p4_app;
+  logic      [   SLOT_W-1:0]         move_slot;
+  logic      [INFO_COLS-1:0][ Z-1:0] move_hard;
+  logic      [INFO_COLS-1:0][ZW-1:0] move_record;
+  logic      [INFO_COLS-1:0][ Z-1:0] move_channel;
+  lane_app_t                         p1_app;
+  lane_app_t                         p4_app;
 
   btn_core_app #(
       .Z    (Z),
       .SLOTS(SLOTS)
   ) u_app (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_load_en       (i_load_valid),
-      .i_load_slot     (i_load_slot),
-      .i_load_beat     (i_load_beat),
-      .i_load_llr      (i_load_llr),
-      .i_record_slot   (p0_slot),
-      .o_record        (p0_stored_record),
-      .i_read_slot     (p1_slot_r),
-      .i_read_select   (p1_select_r),
-      .i_read_rotate   (p1_rotate_r),
-      .o_read_app      (p1_app),
-      .i_write_en      (p4_valid_r),
-      .i_write_slot    (p4_slot_r),
-      .i_write_select  (p4_select_r),
-      .i_write_cols    (p4_cols_r),
-      .i_write_shift   (p4_shift_r),
-      .i_write_app     (p4_app),
-      .i_unload_slot   (unload_slot),
-      .i_unload_beat   (unload_read_beat),
-      .o_unload_hard   (unload_hard),
-      .o_unload_channel(unload_channel)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_enter_en    (enter),
+      .i_enter_slot  (enter_slot),
+      .i_enter_llr   (stage_llr),
+      .i_record_slot (p0_slot),
+      .o_record      (p0_stored_record),
+      .i_read_slot   (p1_slot_r),
+      .i_read_select (p1_select_r),
+      .i_read_rotate (p1_rotate_r),
+      .o_read_app    (p1_app),
+      .i_write_en    (p4_valid_r),
+      .i_write_slot  (p4_slot_r),
+      .i_write_select(p4_select_r),
+      .i_write_cols  (p4_cols_r),
+      .i_write_shift (p4_shift_r),
+      .i_write_app   (p4_app),
+      .i_move_slot   (move_slot),
+      .o_move_hard   (move_hard),
+      .o_move_record (move_record),
+      .o_move_channel(move_channel)
   );
 
   // P1: SUBTRACT OLD MESSAGE
@@ -485,48 +509,74 @@ module btn_core
     p4_stop = p4_last_r && ((frame_r[p4_slot_r].early_term && !p4_not_clean) || p4_iter >= p4_cap);
   end
 
-  // UNLOAD
-  logic         [ SLOTS-1:0] done_slots;
-  logic         [SLOT_W-1:0] pick_slot;
-  logic                      unload_busy;
-  logic                      unload_release;
-  core_status_t              pick_status;
+  // TURNOVER
+  // The stop is registered, so a stopped slot moves out one cycle after its
+  // last write-back, and a frame that enters in that cycle has its first P0
+  // four cycles after the stop.
+  logic              stop_r;
+  logic [SLOT_W-1:0] stop_slot_r;
+  logic              result_free;
+  logic              move;
 
-  always_comb begin
-    pick_slot = '0;
-    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-      done_slots[slot] = state_r[slot] == SLOT_DONE;
-      if (done_slots[slot]) begin
-        pick_slot = SLOT_W'(slot);
-      end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_r <= 1'b0;
+    end else begin
+      stop_r <= p4_valid_r && p4_stop;
     end
-    pick_status.iterations = iter_r[pick_slot];
-    pick_status.parity_ok  = clean_r[pick_slot];
-    pick_status.flips      = '0;
-    pick_status.gov_cut    = cut_r[pick_slot];
-    pick_status.tag        = frame_r[pick_slot].tag;
   end
 
-  assign o_done = |done_slots;
+  always_ff @(posedge i_clk) begin
+    stop_slot_r <= p4_slot_r;
+  end
+
+  btn_core_turn #(
+      .SLOTS(SLOTS)
+  ) u_turn (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_state       (state_r),
+      .i_stop        (stop_r),
+      .i_stop_slot   (stop_slot_r),
+      .i_stage_full  (stage_full),
+      .i_stage_budget(stage_budget),
+      .i_result_free (result_free),
+      .o_enter       (enter),
+      .o_enter_slot  (enter_slot),
+      .o_move        (move),
+      .o_move_slot   (move_slot),
+      .o_next_stop   (o_next_stop)
+  );
+
+  // RESULT STAGE AND UNLOAD
+  core_status_t move_status;
+  logic         unload_busy;
+
+  always_comb begin
+    move_status.iterations = iter_r[move_slot];
+    move_status.parity_ok  = clean_r[move_slot];
+    move_status.flips      = '0;
+    move_status.gov_cut    = cut_r[move_slot];
+    move_status.tag        = frame_r[move_slot].tag;
+  end
 
   btn_core_unload #(
-      .Z    (Z),
-      .SLOTS(SLOTS)
+      .Z(Z)
   ) u_unload (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .o_free         (result_free),
+      .i_move         (move),
+      .i_move_hard    (move_hard),
+      .i_move_record  (move_record),
+      .i_move_channel (move_channel),
+      .i_move_rows    (frame_r[move_slot].rows),
+      .i_move_shorten (frame_r[move_slot].shorten),
+      .i_move_punct   (frame_r[move_slot].punct),
+      .i_move_status  (move_status),
+      .o_done         (o_done),
       .i_start        (i_unload_start),
-      .i_start_slot   (pick_slot),
-      .i_start_rows   (frame_r[pick_slot].rows),
-      .i_start_shorten(frame_r[pick_slot].shorten),
-      .i_start_punct  (frame_r[pick_slot].punct),
-      .i_start_status (pick_status),
-      .o_read_slot    (unload_slot),
-      .o_read_beat    (unload_read_beat),
-      .i_hard         (unload_hard),
-      .i_channel      (unload_channel),
       .o_busy         (unload_busy),
-      .o_release      (unload_release),
       .o_unload_valid (o_unload_valid),
       .o_unload_beat  (o_unload_beat),
       .o_unload_data  (o_unload_data),
@@ -544,17 +594,17 @@ module btn_core
     clean_nxt = clean_r;
     cut_nxt   = cut_r;
 
-    // load
-    if (load_first) begin
-      state_nxt[i_load_slot] = SLOT_LOAD;
+    // result out, then frame in
+    if (move) begin
+      state_nxt[move_slot] = SLOT_FREE;
     end
-    if (load_last) begin
-      state_nxt[i_load_slot] = SLOT_RUN;
-      layer_nxt[i_load_slot] = '0;
-      row_nxt[i_load_slot]   = frame_r[i_load_slot].order[0];
-      first_nxt[i_load_slot] = 1'b1;
-      iter_nxt[i_load_slot]  = '0;
-      fail_nxt[i_load_slot]  = 1'b0;
+    if (enter) begin
+      state_nxt[enter_slot] = SLOT_RUN;
+      layer_nxt[enter_slot] = '0;
+      row_nxt[enter_slot]   = stage_frame.order[0];
+      first_nxt[enter_slot] = 1'b1;
+      iter_nxt[enter_slot]  = '0;
+      fail_nxt[enter_slot]  = 1'b0;
     end
 
     // layer issue at P0
@@ -575,14 +625,6 @@ module btn_core
         clean_nxt[p4_slot_r] = !p4_not_clean;
         cut_nxt[p4_slot_r]   = p4_not_clean && p4_iter < frame_r[p4_slot_r].max_iter;
       end
-    end
-
-    // unload
-    if (i_unload_start) begin
-      state_nxt[pick_slot] = SLOT_UNLOAD;
-    end
-    if (unload_release) begin
-      state_nxt[unload_slot] = SLOT_FREE;
     end
   end
 
@@ -610,11 +652,33 @@ module btn_core
     end
   end
 
+  // STATUS TO THE DISPATCHER
+  logic release_r;
+  logic release_stream_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_r <= 1'b0;
+    end else begin
+      release_r <= move;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (move) begin
+      release_stream_r <= frame_r[move_slot].stream;
+    end
+  end
+
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       o_slot_free[slot] = state_r[slot] == SLOT_FREE;
     end
   end
+
+  assign o_slot_release        = release_r;
+  assign o_slot_release_stream = release_stream_r;
+  assign o_idle                = stage_empty && &o_slot_free && result_free && !unload_busy;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -627,34 +691,32 @@ module btn_core
   default disable iff (!i_rst_n);
 
   // load handshake
-  a_load_slot_range :
-  assert property (i_load_valid |-> int'(i_load_slot) < SLOTS);
+  logic load_first;
 
-  a_load_to_free_slot :
-  assert property (load_first |-> state_r[i_load_slot] == SLOT_FREE);
+  assign load_first = i_load_valid && i_load_beat == 2'd0;
 
   a_load_beat_order :
   assert property ((i_load_valid && i_load_beat != 2'(LOAD_BEATS - 1)) |=>
                    (i_load_valid && i_load_beat == $past(
       i_load_beat
-  ) + 2'd1 && i_load_slot == $past(
-      i_load_slot
-  ) && i_load_frame == $past(
-      i_load_frame
-  )));
+  ) + 2'd1));
 
-  a_load_continues :
-  assert property ((i_load_valid && i_load_beat != 2'd0) |-> state_r[i_load_slot] == SLOT_LOAD);
+  a_load_to_free_stage :
+  assert property (load_first |-> o_stage_free);
+
+  a_stage_free_falls :
+  assert property (load_first |=> !o_stage_free);
 
   a_load_frame_legal :
   assert property (load_first |-> (i_load_frame.rows >= ROWS_W'(MIN_ROWS)
                                    && i_load_frame.rows <= ROWS_W'(MAX_ROWS)
-                                   && i_load_frame.max_iter != '0));
+                                   && i_load_frame.max_iter != '0
+                                   && i_load_frame.max_iter <= ITER_W'(MAX_ITER)));
 
   for (genvar position = 0; position < ROWS_PER_BEAT; position++) begin : g_row_assert
     a_row_blocks :
     assert property ((i_load_valid
-                      && int'(i_load_beat) * ROWS_PER_BEAT + position < int'(i_load_frame.rows))
+                      && int'(i_load_beat) * ROWS_PER_BEAT + position < int'(stage_frame.rows))
                      |-> $countones(
         i_load_rows[position].mask
     ) <= LANES);
@@ -665,10 +727,7 @@ module btn_core
 
   // unload handshake
   a_unload_start_done :
-  assert property (i_unload_start |-> (o_done && !unload_busy));
-
-  a_unload_one_slot :
-  assert property (o_unload_valid |-> state_r[unload_slot] == SLOT_UNLOAD);
+  assert property (i_unload_start |-> o_done);
 
   // pipeline spacing
   a_writeback_before_read :
@@ -688,25 +747,88 @@ module btn_core
     assert property (!(bank_read[bank] && bank_write[bank]));
   end
 
-  // completion bound from load end to done
+  // swap timing
+  a_stop_squashes_issue :
+  assert property (stop_r |-> p1_valid_r && p1_slot_r == stop_slot_r && !p1_live);
+
+  a_move_after_writeback :
+  assert property (move |-> !(p4_valid_r && p4_slot_r == move_slot)
+                   && !(p3_valid_r && p3_slot_r == move_slot)
+                   && !(p2_valid_r && p2_slot_r == move_slot));
+
+  a_enter_idle_slot :
+  assert property (enter |-> !(p4_valid_r && p4_slot_r == enter_slot)
+                   && !(p3_valid_r && p3_slot_r == enter_slot)
+                   && !(p2_valid_r && p2_slot_r == enter_slot));
+
+  a_slot_turn :
+  assert property ((stop_r && enter && enter_slot == stop_slot_r) |->
+                   ##3 (p0_go && p0_slot == $past(
+      enter_slot, 3
+  ) && first_r[p0_slot] && layer_r[p0_slot] == '0));
+
+  // COMPLETION AND WAIT BOUNDS
+  // U is one unload round of the shared bus: every other core's beats, then
+  // this core's start-to-last-beat latency. The bounds hold while the ROB
+  // starts a done core within the other cores' beats (a_unload_served).
+  localparam int DONE_WAIT_MAX = (NUM_CORES - 1) * UNLOAD_BEATS;
+  localparam int ROUND = DONE_WAIT_MAX + UNLOAD_LATENCY + UNLOAD_BEATS - 1;
+  localparam int BOUND_SLACK = 8;
+  localparam int STOP_SLACK = BOUND_SLACK - 1;  // a running slot is done by its left count plus this
+
   int unsigned run_cycles[SLOTS];
+  int unsigned result_wait[SLOTS];
+  int unsigned stage_wait;
+  int unsigned stage_bound;
+  int unsigned done_wait;
+  int unsigned earliest_stop;
 
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (load_last && i_load_slot == SLOT_W'(slot)) begin
+      if (enter && enter_slot == SLOT_W'(slot)) begin
         run_cycles[slot] <= 1;
       end else if (state_r[slot] == SLOT_RUN) begin
         run_cycles[slot] <= run_cycles[slot] + 1;
       end
+      result_wait[slot] <= (state_r[slot] == SLOT_DONE) ? result_wait[slot] + 1 : 0;
     end
+  end
+
+  always_comb begin
+    earliest_stop = 32'hFFFF_FFFF;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (state_r[slot] != SLOT_RUN) begin
+        earliest_stop = 0;
+      end else if (int'(u_turn.left_r[slot]) + STOP_SLACK < earliest_stop) begin
+        earliest_stop = int'(u_turn.left_r[slot]) + STOP_SLACK;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage_wait <= stage_full ? stage_wait + 1 : 0;
+    if (stage_full && stage_wait == 0) begin
+      stage_bound <= earliest_stop + ROUND;
+    end
+    done_wait <= (o_done && !i_unload_start) ? done_wait + 1 : 0;
   end
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_assert
     a_done_bound :
     assert property (state_r[slot] == SLOT_RUN |->
                      run_cycles[slot] < 4 * int'(frame_r[slot].rows)
-                                        * int'(frame_r[slot].max_iter) + 8);
+                                        * int'(frame_r[slot].max_iter) + BOUND_SLACK);
+
+    a_result_wait :
+    assert property (state_r[slot] == SLOT_DONE |-> result_wait[slot] <= SLOTS * ROUND);
   end
+
+  a_stage_wait :
+  assert property (stage_full |->
+                   stage_wait <= ((stage_wait == 0) ? earliest_stop + ROUND : stage_bound));
+
+  a_unload_served :
+  assert property (o_done |-> done_wait <= DONE_WAIT_MAX);
 `endif
 
 endmodule

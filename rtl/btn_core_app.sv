@@ -11,11 +11,10 @@ module btn_core_app
     input logic i_clk,
     input logic i_rst_n,
 
-    // LOAD
-    input logic                             i_load_en,
-    input logic [               SLOT_W-1:0] i_load_slot,
-    input logic [                      1:0] i_load_beat,
-    input logic [COLS_PER_BEAT*Z*LLR_W-1:0] i_load_llr,
+    // FRAME ENTRY FROM THE LOAD STAGE
+    input logic                                  i_enter_en,
+    input logic [  SLOT_W-1:0]                   i_enter_slot,
+    input logic [NUM_COLS-1:0][Z-1:0][LLR_W-1:0] i_enter_llr,
 
     // ROTATION RECORDS AT P0
     input  logic [  SLOT_W-1:0]         i_record_slot,
@@ -35,31 +34,35 @@ module btn_core_app
     input logic      [NUM_COLS-1:0][     ZW-1:0]            i_write_shift,
     input logic      [   LANES-1:0][      Z-1:0][APP_W-1:0] i_write_app,
 
-    // UNLOAD READ
-    input  logic [       SLOT_W-1:0]        i_unload_slot,
-    input  logic [              1:0]        i_unload_beat,
-    output logic [COLS_PER_BEAT-1:0][Z-1:0] o_unload_hard,
-    output logic [COLS_PER_BEAT-1:0][Z-1:0] o_unload_channel
+    // RESULT OF A STOPPED SLOT
+    input  logic [   SLOT_W-1:0]         i_move_slot,
+    output logic [INFO_COLS-1:0][ Z-1:0] o_move_hard,
+    output logic [INFO_COLS-1:0][ZW-1:0] o_move_record,
+    output logic [INFO_COLS-1:0][ Z-1:0] o_move_channel
 );
 
   typedef logic [Z-1:0][APP_W-1:0] app_col_t;
 
   // STORAGE
-  app_col_t [        SLOTS-1:0][ NUM_COLS-1:0]         app_r;
-  logic     [        SLOTS-1:0][ NUM_COLS-1:0][ZW-1:0] record_r;
-  logic     [        SLOTS-1:0][INFO_COLS-1:0][ Z-1:0] channel_r;
+  app_col_t [    SLOTS-1:0][ NUM_COLS-1:0]         app_r;
+  logic     [    SLOTS-1:0][ NUM_COLS-1:0][ZW-1:0] record_r;
+  logic     [    SLOTS-1:0][INFO_COLS-1:0][ Z-1:0] channel_r;
 
-  // LOAD DATA
-  app_col_t [COLS_PER_BEAT-1:0]                        load_app;
-  logic     [COLS_PER_BEAT-1:0][        Z-1:0]         load_hard;
+  // ENTRY DATA
+  app_col_t [ NUM_COLS-1:0]                        enter_app;
+  logic     [INFO_COLS-1:0][        Z-1:0]         enter_hard;
 
   always_comb begin
-    for (int col = 0; col < COLS_PER_BEAT; col++) begin
+    for (int col = 0; col < NUM_COLS; col++) begin
       for (int bit_index = 0; bit_index < Z; bit_index++) begin
         logic [LLR_W-1:0] llr;
-        llr = i_load_llr[(col*Z+bit_index)*LLR_W+:LLR_W];
-        load_app[col][bit_index] = {{(APP_W - LLR_W) {llr[LLR_W-1]}}, llr};
-        load_hard[col][bit_index] = llr[LLR_W-1];
+        llr = i_enter_llr[col][bit_index];
+        enter_app[col][bit_index] = {{(APP_W - LLR_W) {llr[LLR_W-1]}}, llr};
+      end
+    end
+    for (int col = 0; col < INFO_COLS; col++) begin
+      for (int bit_index = 0; bit_index < Z; bit_index++) begin
+        enter_hard[col][bit_index] = i_enter_llr[col][bit_index][LLR_W-1];
       end
     end
   end
@@ -80,11 +83,11 @@ module btn_core_app
   end
 
   // REGISTER UPDATE
-  logic [SLOTS-1:0] loading;
+  logic [SLOTS-1:0] entering;
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      loading[slot] = i_load_en && i_load_slot == SLOT_W'(slot);
+      entering[slot] = i_enter_en && i_enter_slot == SLOT_W'(slot);
     end
   end
 
@@ -92,8 +95,8 @@ module btn_core_app
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     for (genvar col = 0; col < NUM_COLS; col++) begin : g_col
       always_ff @(posedge i_clk) begin
-        if (loading[slot] && col / COLS_PER_BEAT == int'(i_load_beat)) begin
-          app_r[slot][col]    <= load_app[col%COLS_PER_BEAT];
+        if (entering[slot]) begin
+          app_r[slot][col]    <= enter_app[col];
           record_r[slot][col] <= '0;
         end else if (i_write_en && i_write_slot == SLOT_W'(slot) && i_write_cols[col]) begin
           app_r[slot][col]    <= return_app[col];
@@ -104,8 +107,8 @@ module btn_core_app
 
     for (genvar col = 0; col < INFO_COLS; col++) begin : g_info_col
       always_ff @(posedge i_clk) begin
-        if (loading[slot] && col / COLS_PER_BEAT == int'(i_load_beat)) begin
-          channel_r[slot][col] <= load_hard[col%COLS_PER_BEAT];
+        if (entering[slot]) begin
+          channel_r[slot][col] <= enter_hard[col];
         end
       end
     end
@@ -138,53 +141,24 @@ module btn_core_app
     end
   end
 
-  // UNLOAD READ
+  // RESULT READ
   // The slot is picked once for all columns. Indexing the slot inside the bit
   // loop gives one whole-array multiplexer per bit, which stalls synthesis at Z = 64.
-  logic [SLOTS-1:0][NUM_COLS-1:0][Z-1:0] app_hard;
-  logic [NUM_COLS-1:0][Z-1:0] unload_hard_cols;
-  logic [NUM_COLS-1:0][ZW-1:0] unload_records;
-  logic [INFO_COLS-1:0][Z-1:0] unload_channel_cols;
+  logic [SLOTS-1:0][INFO_COLS-1:0][ Z-1:0] app_hard;
+  logic [SLOTS-1:0][INFO_COLS-1:0][ZW-1:0] info_records;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_hard_slot
-    for (genvar col = 0; col < NUM_COLS; col++) begin : g_hard_col
+    for (genvar col = 0; col < INFO_COLS; col++) begin : g_hard_col
+      assign info_records[slot][col] = record_r[slot][col];
       for (genvar bit_index = 0; bit_index < Z; bit_index++) begin : g_hard_bit
         assign app_hard[slot][col][bit_index] = app_r[slot][col][bit_index][APP_W-1];
       end
     end
   end
 
-  assign unload_hard_cols = app_hard[i_unload_slot];
-  assign unload_records = record_r[i_unload_slot];
-  assign unload_channel_cols = channel_r[i_unload_slot];
-
-  // Rotate up by the record to return to code-bit order.
-  for (genvar col = 0; col < COLS_PER_BEAT; col++) begin : g_unload
-    always_comb begin
-      logic [ Z-1:0] hard;
-      logic [ZW-1:0] amount;
-
-      hard = '0;
-      amount = '0;
-      o_unload_channel[col] = '0;
-      for (int beat = 0; beat < UNLOAD_BEATS; beat++) begin
-        if (i_unload_beat == 2'(beat) && beat * COLS_PER_BEAT + col < NUM_COLS) begin
-          hard   = unload_hard_cols[beat*COLS_PER_BEAT+col];
-          amount = unload_records[beat*COLS_PER_BEAT+col];
-        end
-        if (i_unload_beat == 2'(beat) && beat * COLS_PER_BEAT + col < INFO_COLS) begin
-          o_unload_channel[col] = unload_channel_cols[beat*COLS_PER_BEAT+col];
-        end
-      end
-
-      for (int level = 0; level < ZW; level++) begin
-        if (amount[level]) begin
-          hard = (hard << (1 << level)) | (hard >> (Z - (1 << level)));
-        end
-      end
-      o_unload_hard[col] = hard;
-    end
-  end
+  assign o_move_hard    = app_hard[i_move_slot];
+  assign o_move_record  = info_records[i_move_slot];
+  assign o_move_channel = channel_r[i_move_slot];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -199,13 +173,9 @@ module btn_core_app
     return cols;
   endfunction
 
-  a_load_beat_range :
+  a_enter_not_written_back :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_load_en |-> i_load_beat < 2'(LOAD_BEATS));
-
-  a_load_not_written_back :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_load_en && i_write_en) |-> i_load_slot != i_write_slot);
+                   (i_enter_en && i_write_en) |-> i_enter_slot != i_write_slot);
 
   a_return_matches_cols :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write_en |-> (

@@ -13,12 +13,10 @@ package btn_core_pkg;
   localparam int INFO_COLS = NUM_COLS - MIN_ROWS;
 
   // SLOT STATES
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     SLOT_FREE,
-    SLOT_LOAD,
     SLOT_RUN,
-    SLOT_DONE,
-    SLOT_UNLOAD
+    SLOT_DONE   // waiting for the result stage
   } slot_state_e;
 
   // COMPRESSED CHECK MESSAGE

@@ -1,33 +1,29 @@
-// Unload sequencer: decoded information columns, flipped-bit count and status.
+// Result stage and unload sequencer: information columns, flipped-bit count and status.
 module btn_core_unload
   import btn_pkg::*;
   import btn_core_pkg::*;
 #(
-    parameter int Z = 64,
-    parameter int SLOTS = 4,
-    localparam int ZW = $clog2(Z),
-    localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1
+    parameter  int Z  = 64,
+    localparam int ZW = $clog2(Z)
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // START, with the finished slot and its frame
-    input logic                         i_start,
-    input logic         [   SLOT_W-1:0] i_start_slot,
-    input logic         [   ROWS_W-1:0] i_start_rows,
-    input logic         [SHORTEN_W-1:0] i_start_shorten,
-    input logic                         i_start_punct,
-    input core_status_t                 i_start_status,
-
-    // APP READ
-    output logic [       SLOT_W-1:0]        o_read_slot,
-    output logic [              1:0]        o_read_beat,
-    input  logic [COLS_PER_BEAT-1:0][Z-1:0] i_hard,
-    input  logic [COLS_PER_BEAT-1:0][Z-1:0] i_channel,
+    // MOVE FROM A STOPPED SLOT
+    output logic                                 o_free,
+    input  logic                                 i_move,
+    input  logic         [INFO_COLS-1:0][ Z-1:0] i_move_hard,
+    input  logic         [INFO_COLS-1:0][ZW-1:0] i_move_record,
+    input  logic         [INFO_COLS-1:0][ Z-1:0] i_move_channel,
+    input  logic         [   ROWS_W-1:0]         i_move_rows,
+    input  logic         [SHORTEN_W-1:0]         i_move_shorten,
+    input  logic                                 i_move_punct,
+    input  core_status_t                         i_move_status,
 
     // UNLOAD BUS
+    output logic                               o_done,
+    input  logic                               i_start,
     output logic                               o_busy,
-    output logic                               o_release,
     output logic                               o_unload_valid,
     output logic         [                1:0] o_unload_beat,
     output logic         [COLS_PER_BEAT*Z-1:0] o_unload_data,
@@ -63,18 +59,58 @@ module btn_core_unload
     return part[0];
   endfunction
 
+  // RESULT STAGE
+  // The stage is free again after its last read, so a move can land while
+  // the count and output registers still carry the earlier frame.
+  logic                                 valid_r;
+  logic                                 started_r;
+  logic         [INFO_COLS-1:0][ Z-1:0] hard_r;
+  logic         [INFO_COLS-1:0][ZW-1:0] record_r;
+  logic         [INFO_COLS-1:0][ Z-1:0] channel_r;
+  logic         [   ROWS_W-1:0]         rows_r;
+  logic         [SHORTEN_W-1:0]         shorten_r;
+  logic                                 result_punct_r;
+  core_status_t                         result_status_r;
+
+  logic                                 reading_r;
+  logic         [          1:0]         read_beat_r;
+  logic                                 last_read;
+
+  assign last_read = reading_r && read_beat_r == 2'(UNLOAD_BEATS - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r   <= 1'b0;
+      started_r <= 1'b0;
+    end else if (i_move) begin
+      valid_r   <= 1'b1;
+      started_r <= 1'b0;
+    end else begin
+      valid_r   <= valid_r && !last_read;
+      started_r <= started_r || i_start;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_move) begin
+      hard_r          <= i_move_hard;
+      record_r        <= i_move_record;
+      channel_r       <= i_move_channel;
+      rows_r          <= i_move_rows;
+      shorten_r       <= i_move_shorten;
+      result_punct_r  <= i_move_punct;
+      result_status_r <= i_move_status;
+    end
+  end
+
+  assign o_free = !valid_r;
+  assign o_done = valid_r && !started_r;
+
   // SEQUENCE
-  logic                      reading_r;
-  logic         [       1:0] read_beat_r;
-  logic         [SLOT_W-1:0] slot_r;
   logic                      punct_r;
   logic         [FLIP_W-1:0] info_end_r;  // K - S
   core_status_t              status_r;
   logic         [FLIP_W-1:0] flips_r;
-
-  logic                      last_read;
-
-  assign last_read = reading_r && read_beat_r == 2'(UNLOAD_BEATS - 1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -91,15 +127,42 @@ module btn_core_unload
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      slot_r     <= i_start_slot;
-      punct_r    <= i_start_punct;
-      info_end_r <= FLIP_W'((NUM_COLS - int'(i_start_rows)) * Z) - FLIP_W'(i_start_shorten);
-      status_r   <= i_start_status;
+      punct_r    <= result_punct_r;
+      info_end_r <= FLIP_W'((NUM_COLS - int'(rows_r)) * Z) - FLIP_W'(shorten_r);
+      status_r   <= result_status_r;
     end
   end
 
-  assign o_read_slot = slot_r;
-  assign o_read_beat = read_beat_r;
+  // BEAT READ
+  // Rotate up by the record to return to code-bit order. Columns past the
+  // information part read as 0.
+  logic [COLS_PER_BEAT-1:0][Z-1:0] read_hard;
+  logic [COLS_PER_BEAT-1:0][Z-1:0] read_channel;
+
+  for (genvar col = 0; col < COLS_PER_BEAT; col++) begin : g_read
+    always_comb begin
+      logic [ Z-1:0] hard;
+      logic [ZW-1:0] amount;
+
+      hard = '0;
+      amount = '0;
+      read_channel[col] = '0;
+      for (int beat = 0; beat < UNLOAD_BEATS; beat++) begin
+        if (read_beat_r == 2'(beat) && beat * COLS_PER_BEAT + col < INFO_COLS) begin
+          hard = hard_r[beat*COLS_PER_BEAT+col];
+          amount = record_r[beat*COLS_PER_BEAT+col];
+          read_channel[col] = channel_r[beat*COLS_PER_BEAT+col];
+        end
+      end
+
+      for (int level = 0; level < ZW; level++) begin
+        if (amount[level]) begin
+          hard = (hard << (1 << level)) | (hard >> (Z - (1 << level)));
+        end
+      end
+      read_hard[col] = hard;
+    end
+  end
 
   // RECEIVED INFORMATION POSITIONS
   // Columns below the end column count whole, the end column up to the end bit.
@@ -140,7 +203,7 @@ module btn_core_unload
 
   always_comb begin
     for (int col = 0; col < COLS_PER_BEAT; col++) begin
-      col_flips[col] = count_column((i_hard[col] ^ i_channel[col]) & counted[col]);
+      col_flips[col] = count_column((read_hard[col] ^ read_channel[col]) & counted[col]);
     end
   end
 
@@ -157,7 +220,7 @@ module btn_core_unload
   always_ff @(posedge i_clk) begin
     if (reading_r) begin
       col_flips_r  <= col_flips;
-      count_data_r <= i_hard;
+      count_data_r <= read_hard;
     end
   end
 
@@ -173,51 +236,59 @@ module btn_core_unload
   end
 
   // OUTPUT REGISTERS
-  logic                               valid_r;
-  logic         [                1:0] beat_r;
-  logic         [COLS_PER_BEAT*Z-1:0] data_r;
+  logic                               out_valid_r;
+  logic         [                1:0] out_beat_r;
+  logic         [COLS_PER_BEAT*Z-1:0] out_data_r;
   core_status_t                       out_status_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= 1'b0;
-      beat_r  <= '0;
+      out_valid_r <= 1'b0;
+      out_beat_r  <= '0;
     end else begin
-      valid_r <= count_valid_r;
-      beat_r  <= count_beat_r;
+      out_valid_r <= count_valid_r;
+      out_beat_r  <= count_beat_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (count_valid_r) begin
-      data_r             <= count_data_r;
+      out_data_r         <= count_data_r;
       out_status_r       <= status_r;
       out_status_r.flips <= flips_nxt;
     end
   end
 
-  assign o_unload_valid  = valid_r;
-  assign o_unload_beat   = beat_r;
-  assign o_unload_data   = data_r;
+  assign o_unload_valid  = out_valid_r;
+  assign o_unload_beat   = out_beat_r;
+  assign o_unload_data   = out_data_r;
   assign o_unload_status = out_status_r;
-  assign o_release       = valid_r && beat_r == 2'(UNLOAD_BEATS - 1);
-  assign o_busy          = reading_r || count_valid_r || valid_r;
+  assign o_busy          = reading_r || count_valid_r || out_valid_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy);
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n); a_start_done :
+  assert property (i_start |-> o_done && !reading_r);
+
+  a_done_falls :
+  assert property (i_start |=> !o_done);
+
+  a_move_free :
+  assert property (i_move |-> o_free);
+
+  a_read_valid :
+  assert property (reading_r |-> valid_r && started_r);
 
   a_beats_consecutive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (o_unload_valid && o_unload_beat != 2'(UNLOAD_BEATS - 1)) |=>
+  assert property ((o_unload_valid && o_unload_beat != 2'(UNLOAD_BEATS - 1)) |=>
                    (o_unload_valid && o_unload_beat == $past(
       o_unload_beat
   ) + 2'd1));
 
   a_first_beat_fixed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_start |-> ##3 (o_unload_valid && o_unload_beat == '0));
+  assert property (i_start |-> ##UNLOAD_LATENCY(o_unload_valid && o_unload_beat == '0));
 `endif
 
 endmodule

@@ -25,6 +25,8 @@ btn_gov.sv
 btn_cnu.sv
 btn_core_map.sv
 btn_core_app.sv
+btn_core_stage.sv
+btn_core_turn.sv
 btn_core_unload.sv
 btn_core.sv
 btn_rob_free.sv

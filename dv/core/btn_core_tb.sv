@@ -61,7 +61,6 @@ module btn_core_tb
     parameter int Z = 16,
     parameter int SLOTS = 4
 );
-  localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int LLR_BEAT_W = COLS_PER_BEAT * Z * LLR_W;
   localparam int BIT_BEAT_W = COLS_PER_BEAT * Z;
   localparam int ROW_W = $bits(row_t);
@@ -69,6 +68,13 @@ module btn_core_tb
   localparam int WATCHDOG = 4000;
   localparam int MAX_REPORTS = 20;
   localparam int BOUNDARY_SLACK = 12;  // cycles after 4 x M x j in which boundary j may sample
+
+  // The core's wait bounds assume that a done core is started within the
+  // beats of the other cores. Unload delays here reach 30 cycles, which is
+  // the share of eleven cores.
+  localparam int BENCH_CORES = 11;
+  localparam int TURN_SPACING = 17;  // first P0s of the queue set, one slot phase apart
+  localparam int QUEUE_HOLD = 12;  // unload delay of the queue set
 
   // FRAME STATES
   localparam int PENDING = 0;
@@ -79,12 +85,16 @@ module btn_core_tb
   logic                                         i_clk;
   logic                                         i_rst_n;
   logic                                         i_load_valid;
-  logic         [       SLOT_W-1:0]             i_load_slot;
   logic         [              1:0]             i_load_beat;
   logic         [   LLR_BEAT_W-1:0]             i_load_llr;
   row_t         [ROWS_PER_BEAT-1:0]             i_load_rows;
   core_frame_t                                  i_load_frame;
+  logic                                         o_stage_free;
   logic         [        SLOTS-1:0]             o_slot_free;
+  logic                                         o_idle;
+  logic                                         o_slot_release;
+  logic                                         o_slot_release_stream;
+  logic         [       STOP_W-1:0]             o_next_stop;
   logic         [  NUM_STREAMS-1:0][ITER_W-1:0] i_limit;
   logic                                         o_done;
   logic                                         i_unload_start;
@@ -94,25 +104,30 @@ module btn_core_tb
   core_status_t                                 o_unload_status;
 
   btn_core #(
-      .Z    (Z),
-      .SLOTS(SLOTS)
+      .Z        (Z),
+      .SLOTS    (SLOTS),
+      .NUM_CORES(BENCH_CORES)
   ) dut (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_load_valid   (i_load_valid),
-      .i_load_slot    (i_load_slot),
-      .i_load_beat    (i_load_beat),
-      .i_load_llr     (i_load_llr),
-      .i_load_rows    (i_load_rows),
-      .i_load_frame   (i_load_frame),
-      .o_slot_free    (o_slot_free),
-      .i_limit        (i_limit),
-      .o_done         (o_done),
-      .i_unload_start (i_unload_start),
-      .o_unload_valid (o_unload_valid),
-      .o_unload_beat  (o_unload_beat),
-      .o_unload_data  (o_unload_data),
-      .o_unload_status(o_unload_status)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_load_valid         (i_load_valid),
+      .i_load_beat          (i_load_beat),
+      .i_load_llr           (i_load_llr),
+      .i_load_rows          (i_load_rows),
+      .i_load_frame         (i_load_frame),
+      .o_stage_free         (o_stage_free),
+      .o_slot_free          (o_slot_free),
+      .o_idle               (o_idle),
+      .o_slot_release       (o_slot_release),
+      .o_slot_release_stream(o_slot_release_stream),
+      .o_next_stop          (o_next_stop),
+      .i_limit              (i_limit),
+      .o_done               (o_done),
+      .i_unload_start       (i_unload_start),
+      .o_unload_valid       (o_unload_valid),
+      .o_unload_beat        (o_unload_beat),
+      .o_unload_data        (o_unload_data),
+      .o_unload_status      (o_unload_status)
   );
 
   // SET KNOBS
@@ -137,12 +152,13 @@ module btn_core_tb
 
   // FRAME PROGRESS
   int frame_state[];
-  int frame_slot[];
   int frame_tag[];
   int frame_load_first[];
   int frame_load_last[];
+  int frame_enter[];  // cycle the frame moved from the stage into a slot
+  int frame_move[];  // cycle its result moved out of the slot
   int frame_start[];
-  int frame_exact[];  // -1 until measured
+  int frame_exact[];  // completion from entry, -1 until measured
   int frame_lower[];  // lower bound of the completion latency
   bit frame_pass[];
   core_status_t seen_status[];
@@ -156,8 +172,6 @@ module btn_core_tb
   int frames_loaded;
   int frames_unloaded;
   int idle_cycles;
-  int slot_frame[SLOTS];
-  int slot_freed[SLOTS];
   int loads_on_free;
   int load_queue[$];
   int load_frame_now;
@@ -171,9 +185,35 @@ module btn_core_tb
   int frames_reloaded;
   bit first_after_reset;
   int loads_after_reset;
-  logic [SLOTS-1:0] expect_free;
   int tag_frame[NUM_TAGS];
   limit_trace limits;
+
+  // Stage, slots and result stage as seen from the ports
+  int stage_frame;  // -1 when the stage is empty
+  int stage_first;
+  int stage_freed;
+  bit stage_free_seen;
+  int slot_frames[$];  // frames in slots, and those released but not yet unloaded
+  int releases;
+  int starts;
+  int finished;
+  int last_start;
+  bit last_release;
+  bit result_valid_last;
+  bit result_valid_prev;
+  int next_stop_expect;  // -1 when unknown
+  bit release_exact[$];
+  int release_move[$];
+  bit release_stream[$];
+
+  // Queue set: frames placed so that a group stops in consecutive owned cycles
+  bit queue_mode;
+  int group_base;
+  int group_first_p0;
+  int group_loaded;
+  int group_next[$];
+  int group_unloaded[$];
+  int groups_checked;
 
   // Unload tracking
   bit unload_active;
@@ -184,11 +224,6 @@ module btn_core_tb
   core_status_t unload_status[UNLOAD_BEATS];
   int status_all_beats;
   int status_last_only;
-
-  // Done stretch for exact completion latency
-  bit stretch_open;
-  int stretch_start;
-  int stretch_frames[$];
 
   // Figures
   int exact_count;
@@ -203,6 +238,24 @@ module btn_core_tb
   int parity_fails;
   int gov_cuts;
   int late_cuts;
+  int next_stop_checks;
+  int stop_limit_changes;
+
+  // Figures read from inside the core
+  int slot_enter[SLOTS];
+  int slot_stop[SLOTS];
+  bit slot_swapped[SLOTS];
+  int turn_count;
+  int waited_swaps;
+  int turn_min;
+  int turn_max;
+  int inner_worst;
+  int inner_worst_bound;
+  real inner_ratio_max;
+  int result_wait_max;
+  int stage_wait_max;
+  int stage_full_since;
+  int slot_done_since[SLOTS];
 
   // CLOCK AND RESET
   initial begin
@@ -366,22 +419,12 @@ module btn_core_tb
   task automatic drive_idle_load();
     logic [95:0] frame_junk;
     i_load_valid = 1'b0;
-    i_load_slot  = SLOT_W'($urandom);
     i_load_beat  = 2'($urandom);
     i_load_llr   = random_llr_word();
     for (int r = 0; r < ROWS_PER_BEAT; r++) i_load_rows[r] = random_row();
     frame_junk   = {$urandom, $urandom, $urandom};
     i_load_frame = core_frame_t'(frame_junk[$bits(core_frame_t)-1:0]);
   endtask
-
-  function automatic int pick_slot();
-    int candidates[$];
-    for (int s = 0; s < SLOTS; s++) begin
-      if (slot_frame[s] < 0 && o_slot_free[s]) candidates.push_back(s);
-    end
-    if (candidates.size() == 0) return -1;
-    return candidates[$urandom_range(candidates.size()-1)];
-  endfunction
 
   function automatic int pick_tag();
     int tag;
@@ -391,7 +434,6 @@ module btn_core_tb
 
   task automatic drive_beat(int frame, int beat);
     i_load_valid = 1'b1;
-    i_load_slot  = SLOT_W'(frame_slot[frame]);
     i_load_beat  = 2'(beat);
     i_load_llr   = frame_llr[frame*LOAD_BEATS+beat];
     for (int r = 0; r < ROWS_PER_BEAT; r++) begin
@@ -401,14 +443,30 @@ module btn_core_tb
         i_load_rows[r] = random_row();
       end
     end
-    i_load_frame = frame_cfg[frame];
-    i_load_frame.tag = TAG_W'(frame_tag[frame]);
+    if (beat == 0) begin
+      i_load_frame = frame_cfg[frame];
+      i_load_frame.tag = TAG_W'(frame_tag[frame]);
+    end else begin
+      logic [95:0] frame_junk;
+      frame_junk   = {$urandom, $urandom, $urandom};
+      i_load_frame = core_frame_t'(frame_junk[$bits(core_frame_t)-1:0]);
+    end
   endtask
 
-  // One cycle of the dispatcher. Beat 0 goes to a slot seen free in the same
-  // cycle, and the next frame may follow beat 2 directly.
+  // In the queue set a group of SLOTS frames starts on an idle core, and frame
+  // k of the group is loaded so that its first P0 falls TURN_SPACING x k
+  // cycles after frame 0's. Frame k runs one iteration less than frame k - 1,
+  // so the group stops in consecutive owned cycles.
+  function automatic bit queue_ready();
+    if (!queue_mode) return 1'b1;
+    if (group_loaded == 0) return o_idle && group_next.size() == 0;
+    if (group_first_p0 < 0) return 1'b0;
+    return now == group_first_p0 + TURN_SPACING * group_loaded - 5;
+  endfunction
+
+  // One cycle of the dispatcher. Beat 0 goes to a stage seen free in the same
+  // cycle, so it may follow the stage's entry into a slot directly.
   task automatic load_step();
-    int slot;
     int frame;
     if (!i_rst_n) begin
       load_frame_now = -1;
@@ -429,36 +487,43 @@ module btn_core_tb
       drive_idle_load();
       return;
     end
-    slot = pick_slot();
-    if (slot < 0) begin
+    if (!o_stage_free || !queue_ready()) begin
+      if (queue_mode && group_loaded > 0 && group_first_p0 >= 0
+          && now >= group_first_p0 + TURN_SPACING * group_loaded - 5) begin
+        report_error("queue set: stage not free at the planned load");
+      end
       drive_idle_load();
       return;
     end
 
     frame = load_queue.pop_front();
-    if (slot_freed[slot] == now) loads_on_free++;
     frame_tag[frame] = pick_tag();
     tag_frame[frame_tag[frame]] = frame;
-    slot_frame[slot] = frame;
-    frame_slot[frame] = slot;
     frame_load_first[frame] = now;
     frame_load_last[frame] = now + LOAD_BEATS - 1;
     frame_state[frame] = LOADED;
     frames_loaded++;
     load_frame_now = frame;
     load_beat_now  = 0;
+    if (queue_mode) begin
+      group_next.push_back(frame);
+      group_loaded = (group_loaded + 1) % SLOTS;
+      if (group_loaded == 1) group_first_p0 = -1;
+    end
     drive_beat(frame, 0);
   endtask
 
   // UNLOAD DRIVER
   task automatic unload_step();
     i_unload_start = 1'b0;
-    if (!i_rst_n || unload_active || !o_done) begin
+    if (!i_rst_n || !o_done) begin
       unload_wait = -1;
       return;
     end
-    if (unload_wait < 0)
-      unload_wait = (unload_delay_max > 0) ? $urandom_range(unload_delay_max) : 0;
+    if (unload_wait < 0) begin
+      if (queue_mode) unload_wait = unload_delay_max;
+      else unload_wait = (unload_delay_max > 0) ? $urandom_range(unload_delay_max) : 0;
+    end
     if (unload_wait == 0) begin
       i_unload_start = 1'b1;
       unload_wait = -1;
@@ -494,6 +559,14 @@ module btn_core_tb
         end
         default: ;
       endcase
+    end
+
+    // The new value is sampled by the iteration boundary in this P4 cycle.
+    if (limit_mode == 3 && i_rst_n && dut.p4_valid_r && dut.p4_last_r && $urandom_range(
+            1
+        ) == 1) begin
+      set_limit(int'(dut.frame_r[dut.p4_slot_r].stream), $urandom_range(1, MAX_ITER));
+      stop_limit_changes++;
     end
   endtask
 
@@ -537,7 +610,7 @@ module btn_core_tb
   endfunction
 
   function automatic int boundary_first(int frame, int iteration);
-    return frame_load_last[frame] + 4 * int'(frame_cfg[frame].rows) * (iteration - 1);
+    return frame_enter[frame] + 4 * int'(frame_cfg[frame].rows) * (iteration - 1);
   endfunction
 
   // First boundary whose decision no limit value near it explains, or 0
@@ -560,9 +633,9 @@ module btn_core_tb
     return 0;
   endfunction
 
-  // Checked after the run, once the exact completion cycle is known for as
-  // many frames as possible. It closes the window of limits that the frame
-  // can have seen, which is otherwise open until its unload starts.
+  // Checked after the run. The window of limits that the frame can have seen
+  // runs from its entry into a slot to the move of its result, which is no
+  // earlier than its stop.
   function automatic void check_frame(int frame);
     core_status_t                  status;
     int                            boundary;
@@ -582,9 +655,8 @@ module btn_core_tb
     max_iter = int'(frame_cfg[frame].max_iter);
     early_term = frame_cfg[frame].early_term;
     for (int i = 0; i < frame_hist_len[frame]; i++) clean.push_back(hist_clean[frame*MAX_ITER+i]);
-    window_end = frame_start[frame];
-    if (frame_exact[frame] >= 0) window_end = frame_load_last[frame] + frame_exact[frame];
-    limits.window(int'(frame_cfg[frame].stream), frame_load_first[frame], window_end, values);
+    window_end = frame_move[frame];
+    limits.window(int'(frame_cfg[frame].stream), frame_enter[frame], window_end, values);
     n = int'(status.iterations);
     pass = 1'b1;
 
@@ -679,9 +751,22 @@ module btn_core_tb
   endfunction
 
   // MONITOR
+  function automatic void remove_slot_frame(int frame);
+    foreach (slot_frames[i]) begin
+      if (slot_frames[i] == frame) begin
+        slot_frames.delete(i);
+        return;
+      end
+    end
+    report_error($sformatf("frame %0d unloaded without entering a slot", frame));
+  endfunction
+
   task automatic finish_unload();
-    int frame;
-    int tag;
+    int  frame;
+    int  tag;
+    int  latency;
+    real ratio;
+    bit  exact;
     tag   = int'(unload_status[UNLOAD_BEATS-1].tag);
     frame = tag_frame[tag];
     if (frame < 0 || frame_state[frame] != LOADED) begin
@@ -694,36 +779,17 @@ module btn_core_tb
       status_last_only++;
     end
 
-    frame_start[frame] = unload_start_cycle;
-    frame_state[frame] = FINISHED;
-    frames_unloaded++;
-    tag_frame[tag] = -1;
-    slot_frame[frame_slot[frame]] = -1;
-    expect_free[frame_slot[frame]] = 1'b1;
-    slot_freed[frame_slot[frame]] = now + 1;
-    stretch_frames.push_back(frame);
-    for (int f = 0; f < frame; f++) begin
-      if (frame_state[f] == LOADED) begin
-        out_of_order++;
-        break;
+    // The result stage holds one frame, so unloads follow releases in order.
+    if (release_move.size() == 0) begin
+      report_error($sformatf("frame %0d unloaded without a slot release", frame));
+    end else begin
+      frame_move[frame] = release_move.pop_front();
+      exact = release_exact.pop_front();
+      if (release_stream.pop_front() != frame_cfg[frame].stream) begin
+        report_error($sformatf("frame %0d released with the other stream", frame));
       end
-    end
-    seen_status[frame] = unload_status[UNLOAD_BEATS-1];
-    for (int beat = 0; beat < UNLOAD_BEATS; beat++)
-      seen_data[frame*UNLOAD_BEATS+beat] = unload_words[beat];
-  endtask
-
-  task automatic close_stretch();
-    int  frame;
-    int  latency;
-    real ratio;
-    stretch_open = 1'b0;
-    if (stretch_frames.size() == 1) begin
-      frame   = stretch_frames[0];
-      latency = stretch_start - frame_load_last[frame];
-      if (latency <= 0) begin
-        report_error($sformatf("o_done was high before frame %0d was loaded", frame));
-      end else begin
+      latency = frame_move[frame] - frame_enter[frame];
+      if (exact) begin
         frame_exact[frame] = latency;
         exact_count++;
         ratio = real'(latency) / real'(bound_of(frame));
@@ -733,45 +799,153 @@ module btn_core_tb
           exact_worst_bound = bound_of(frame);
         end
         if (latency > bound_of(frame)) begin
-          report_error(
-              $sformatf(
-              "frame %0d done %0d cycles after its load, bound %0d", frame, latency, bound_of(frame)
-              ));
+          report_error($sformatf(
+                       "frame %0d done %0d cycles after its entry, bound %0d",
+                       frame,
+                       latency,
+                       bound_of(
+                           frame
+                       )
+                       ));
           frame_pass[frame] = 1'b0;
         end
       end
     end
-    stretch_frames.delete();
+    remove_slot_frame(frame);
+    finished++;
+
+    frame_start[frame] = unload_start_cycle;
+    frame_state[frame] = FINISHED;
+    frames_unloaded++;
+    tag_frame[tag] = -1;
+    for (int f = 0; f < frame; f++) begin
+      if (frame_state[f] == LOADED) begin
+        out_of_order++;
+        break;
+      end
+    end
+    seen_status[frame] = unload_status[UNLOAD_BEATS-1];
+    for (int beat = 0; beat < UNLOAD_BEATS; beat++)
+      seen_data[frame*UNLOAD_BEATS+beat] = unload_words[beat];
+
+    // A queue group leaves in stop order, which is its load order.
+    if (queue_mode) begin
+      if (group_next.size() == 0 || group_next[0] != frame) begin
+        report_error($sformatf("queue set: frame %0d unloaded out of stop order", frame));
+      end else begin
+        void'(group_next.pop_front());
+      end
+      group_unloaded.push_back(frame);
+      if (group_unloaded.size() == SLOTS) begin
+        for (int k = 1; k < SLOTS; k++) begin
+          if (slot_stop[k] != slot_stop[0] + k) begin
+            report_error($sformatf(
+                         "queue set: slot %0d stopped %0d cycles after slot 0",
+                         k,
+                         slot_stop[k] - slot_stop[0]
+                         ));
+          end
+        end
+        groups_checked++;
+        group_unloaded.delete();
+      end
+    end
   endtask
 
   task automatic monitor_cycle();
-    bit in_window;
+    int in_slots;
+    int busy;
+    bit result_valid_now;
+    bit expect_idle;
+    bit expect_done;
     int busy_codes[$];
 
-    // Slot flags follow load beat 0 and the last unload beat by one cycle
-    if (o_slot_free != expect_free) begin
-      report_error($sformatf("o_slot_free %b, expected %b", o_slot_free, expect_free));
-    end
+    if (i_load_valid) idle_cycles = 0;
 
-    // Load side
+    // Load stage: o_stage_free rises in the cycle after the staged frame
+    // enters a slot, and is low from the cycle after beat 0 until then.
+    if (stage_frame >= 0) begin
+      if (o_stage_free && now != stage_first) begin
+        if (now - 1 <= frame_load_last[stage_frame]) begin
+          report_error(
+              $sformatf(
+              "stage free %0d cycles after beat 0 of frame %0d", now - stage_first, stage_frame));
+        end
+        frame_enter[stage_frame] = now - 1;
+        slot_frames.push_back(stage_frame);
+        stage_frame = -1;
+        stage_freed = now;
+      end
+    end else if (!o_stage_free) begin
+      report_error("o_stage_free low with an empty stage");
+    end
     if (i_load_valid && i_load_beat == 2'd0) begin
-      expect_free[i_load_slot] = 1'b0;
+      if (stage_frame >= 0) report_error("beat 0 while the stage holds a frame");
+      if (stage_freed == now) loads_on_free++;
+      stage_frame = load_frame_now;
+      stage_first = now;
       if (first_after_reset) loads_after_reset++;
     end
     first_after_reset = 1'b0;
-    if (i_load_valid) idle_cycles = 0;
 
-    // Unload start, which needs o_done high in its own cycle
-    in_window = unload_active;
-    if (i_unload_start) begin
-      if (!o_done) report_error("unload started while o_done is low");
-      if (unload_active) report_error("unload started during an unload");
-      unload_active = 1'b1;
-      unload_start_cycle = now;
-      unload_next_beat = 0;
+    // Slot release, one cycle after the move into the result stage
+    if (o_slot_release) begin
+      releases++;
+      release_move.push_back(now - 1);
+      release_stream.push_back(o_slot_release_stream);
+      release_exact.push_back(!result_valid_prev && !last_release);
     end
 
-    // Unload beats
+    // Occupied slots
+    in_slots = slot_frames.size() - (releases - finished);
+    busy = SLOTS - $countones(o_slot_free);
+    if (busy != in_slots) begin
+      report_error($sformatf("%0d slots busy, %0d frames in slots", busy, in_slots));
+    end
+
+    // Result stage and idle
+    expect_done = releases > starts;
+    if (o_done != expect_done) begin
+      report_error($sformatf(
+                   "o_done %0d, %0d releases and %0d unload starts", o_done, releases, starts));
+    end
+    expect_idle = stage_frame < 0 || now == stage_first;
+    expect_idle = expect_idle && in_slots == 0 && releases == starts && now >= last_start + 6;
+    if (o_idle != expect_idle) begin
+      report_error($sformatf("o_idle %0d, expected %0d", o_idle, expect_idle));
+    end
+
+    // Next stop, exact unless a slot is done
+    if (next_stop_expect >= 0) begin
+      next_stop_checks++;
+      if (int'(o_next_stop) != next_stop_expect && o_next_stop != '0) begin
+        report_error($sformatf("o_next_stop %0d, expected %0d", o_next_stop, next_stop_expect));
+      end
+    end
+
+    // Completion bound: with the result stage free and no move, no slot was
+    // done in the previous cycle.
+    if (!result_valid_last && releases == finished && !o_slot_release) begin
+      foreach (slot_frames[i]) begin
+        int f;
+        f = slot_frames[i];
+        if (frame_enter[f] >= now - 1) continue;
+        frame_lower[f] = now - frame_enter[f];
+        if (now - 1 - frame_enter[f] >= bound_of(f) && frame_pass[f]) begin
+          report_error($sformatf(
+                       "frame %0d not done %0d cycles after its entry, bound %0d",
+                       f,
+                       now - 1 - frame_enter[f],
+                       bound_of(
+                           f
+                       )
+                       ));
+          frame_pass[f] = 1'b0;
+        end
+      end
+    end
+
+    // Unload beats, then a new start, which may meet the last beat
     if (o_unload_valid) begin
       idle_cycles = 0;
       if (!unload_active || now == unload_start_cycle) begin
@@ -779,20 +953,11 @@ module btn_core_tb
       end else if (int'(o_unload_beat) != unload_next_beat) begin
         report_error($sformatf("unload beat %0d, expected %0d", o_unload_beat, unload_next_beat));
       end else begin
-        if (unload_next_beat == 0) begin
-          if (now - unload_start_cycle < 1 || now - unload_start_cycle > 4) begin
-            report_error($sformatf(
-                         "unload began %0d cycles after its start", now - unload_start_cycle));
-          end else if (unload_latency < 0) begin
-            unload_latency = now - unload_start_cycle;
-          end else if (unload_latency != now - unload_start_cycle) begin
-            report_error($sformatf(
-                         "unload began %0d cycles after its start, earlier %0d",
-                         now - unload_start_cycle,
-                         unload_latency
-                         ));
-          end
+        if (unload_next_beat == 0 && now - unload_start_cycle != UNLOAD_LATENCY) begin
+          report_error($sformatf("unload began %0d cycles after its start", now - unload_start_cycle
+                       ));
         end
+        if (unload_next_beat == 0) unload_latency = now - unload_start_cycle;
         unload_words[unload_next_beat]  = o_unload_data;
         unload_status[unload_next_beat] = o_unload_status;
         unload_next_beat++;
@@ -804,53 +969,99 @@ module btn_core_tb
     end else if (unload_active && unload_next_beat > 0) begin
       report_error("unload beats not consecutive");
       unload_active = 1'b0;
-    end else if (unload_active && now - unload_start_cycle > 4) begin
-      report_error("no unload beat within 4 cycles of the start");
+    end else if (unload_active && now - unload_start_cycle > UNLOAD_LATENCY) begin
+      report_error("no unload beat at the fixed latency");
       unload_active = 1'b0;
     end
+    if (i_unload_start) begin
+      if (!o_done) report_error("unload started while o_done is low");
+      if (unload_active) report_error("unload started during an unload");
+      unload_active = 1'b1;
+      unload_start_cycle = now;
+      unload_next_beat = 0;
+      starts++;
+      last_start = now;
+    end
 
-    // Done stretches and the completion bound
-    if (!in_window) begin
-      if (o_done && !stretch_open) begin
-        stretch_open  = 1'b1;
-        stretch_start = now;
-        if (frames_loaded == frames_unloaded) report_error("o_done high with no frame in the core");
-      end else if (!o_done && stretch_open) begin
-        close_stretch();
-      end
-      if (!o_done) begin
-        for (int s = 0; s < SLOTS; s++) begin
-          int f;
-          f = slot_frame[s];
-          if (f < 0 || frame_state[f] != LOADED || frame_load_last[f] >= now) continue;
-          frame_lower[f] = now + 1 - frame_load_last[f];
-          if (now >= frame_load_last[f] + bound_of(f) && frame_pass[f]) begin
-            report_error($sformatf(
-                         "frame %0d not done %0d cycles after its load, bound %0d",
-                         f,
-                         now - frame_load_last[f],
-                         bound_of(
-                             f
-                         )
-                         ));
-            frame_pass[f] = 1'b0;
-          end
-        end
+    // State for the next cycle
+    result_valid_now = releases > starts || now <= last_start + 3;
+    result_valid_prev = result_valid_last;
+    result_valid_last = result_valid_now;
+    last_release = o_slot_release;
+    next_stop_expect = -1;
+    if (o_slot_free != '0) begin
+      next_stop_expect = 0;
+    end else if (releases == finished) begin
+      next_stop_expect = 4 * 10 * MAX_ITER;
+      foreach (slot_frames[i]) begin
+        int f;
+        int left;
+        f = slot_frames[i];
+        left = bound_of(f) - 8 - (now - frame_enter[f] - 1);
+        if (left < 0) left = 0;
+        if (left < next_stop_expect) next_stop_expect = left;
       end
     end
 
     // Coverage of distinct busy codes
-    for (int s = 0; s < SLOTS; s++) begin
-      if (slot_frame[s] >= 0) begin
+    if (releases == finished) begin
+      foreach (slot_frames[i]) begin
         bit seen;
         seen = 1'b0;
-        foreach (busy_codes[i]) if (busy_codes[i] == frame_code[slot_frame[s]]) seen = 1'b1;
-        if (!seen) busy_codes.push_back(frame_code[slot_frame[s]]);
+        foreach (busy_codes[j]) if (busy_codes[j] == frame_code[slot_frames[i]]) seen = 1'b1;
+        if (!seen) busy_codes.push_back(frame_code[slot_frames[i]]);
       end
     end
     if (SLOTS > 1 && busy_codes.size() == SLOTS) distinct_busy_cycles++;
 
     if (frames_unloaded < num_frames) idle_cycles++;
+  endtask
+
+  // Figures read from inside the core: slot turn, completion from entry and
+  // the stage waits. The queue set also takes its timing from here.
+  task automatic monitor_inside();
+    if (dut.stage_full && stage_full_since < 0) stage_full_since = now;
+    if (dut.enter) begin
+      if (now - stage_full_since > stage_wait_max) stage_wait_max = now - stage_full_since;
+      stage_full_since = -1;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (dut.stop_r && int'(dut.stop_slot_r) == s) begin
+        int  latency;
+        int  bound;
+        real ratio;
+        slot_stop[s] = now - 1;
+        slot_done_since[s] = now;
+        latency = now - slot_enter[s];
+        bound = 4 * int'(dut.frame_r[s].rows) * int'(dut.frame_r[s].max_iter) + 8;
+        ratio = real'(latency) / real'(bound);
+        if (ratio > inner_ratio_max) begin
+          inner_ratio_max = ratio;
+          inner_worst = latency;
+          inner_worst_bound = bound;
+        end
+      end
+      if (dut.move && int'(dut.move_slot) == s) begin
+        if (now - slot_done_since[s] > result_wait_max) result_wait_max = now - slot_done_since[s];
+      end
+      if (dut.enter && int'(dut.enter_slot) == s) begin
+        slot_enter[s]   = now;
+        slot_swapped[s] = dut.move && dut.move_slot == dut.enter_slot;
+        if (slot_swapped[s] && now != slot_stop[s] + 1) waited_swaps++;
+        if (now != slot_stop[s] + 1) slot_swapped[s] = 1'b0;
+      end
+      if (dut.p0_go && int'(dut.p0_slot) == s && dut.first_r[s] && dut.layer_r[s] == '0) begin
+        if (slot_swapped[s]) begin
+          turn_count++;
+          if (now - slot_stop[s] < turn_min) turn_min = now - slot_stop[s];
+          if (now - slot_stop[s] > turn_max) turn_max = now - slot_stop[s];
+          slot_swapped[s] = 1'b0;
+        end
+        if (queue_mode && s == 0 && group_first_p0 < 0 && group_loaded == 1) begin
+          group_first_p0 = now;
+        end
+      end
+    end
   endtask
 
   // Frames in the core when reset is asserted are lost and loaded again later
@@ -863,18 +1074,33 @@ module btn_core_tb
       frames_loaded--;
       frames_reloaded++;
     end
-    foreach (slot_frame[s]) slot_frame[s] = -1;
-    expect_free   = '1;
+    stage_frame = -1;
+    slot_frames.delete();
+    release_move.delete();
+    release_exact.delete();
+    release_stream.delete();
+    releases = 0;
+    starts = 0;
+    finished = 0;
+    last_start = -100;
+    result_valid_last = 1'b0;
+    result_valid_prev = 1'b0;
+    last_release = 1'b0;
+    next_stop_expect = -1;
+    stage_full_since = -1;
+    foreach (slot_swapped[s]) slot_swapped[s] = 1'b0;
     unload_active = 1'b0;
-    stretch_open  = 1'b0;
-    stretch_frames.delete();
     idle_cycles = 0;
     first_after_reset = 1'b1;
   endtask
 
   always @(posedge i_clk) begin
-    if (running && i_rst_n) monitor_cycle();
-    else if (running) monitor_reset();
+    if (running && i_rst_n) begin
+      monitor_cycle();
+      monitor_inside();
+    end else if (running) begin
+      monitor_reset();
+    end
     now++;
   end
 
@@ -891,12 +1117,14 @@ module btn_core_tb
     void'($urandom(seed));
     limits = new();
     read_vectors(path);
+    queue_mode = set_name == "queue";
 
     frame_state = new[num_frames];
-    frame_slot = new[num_frames];
     frame_tag = new[num_frames];
     frame_load_first = new[num_frames];
     frame_load_last = new[num_frames];
+    frame_enter = new[num_frames];
+    frame_move = new[num_frames];
     frame_start = new[num_frames];
     frame_exact = new[num_frames];
     frame_lower = new[num_frames];
@@ -909,13 +1137,21 @@ module btn_core_tb
       frame_lower[f] = 0;
       frame_pass[f]  = 1'b1;
     end
-    foreach (slot_frame[s]) begin
-      slot_frame[s]  = -1;
-      expect_free[s] = 1'b1;
-      slot_freed[s]  = -1;
-    end
     foreach (tag_frame[t]) tag_frame[t] = -1;
+    foreach (slot_stop[s]) begin
+      slot_stop[s] = 0;
+      slot_enter[s] = 0;
+      slot_done_since[s] = 0;
+      slot_swapped[s] = 1'b0;
+    end
+    stage_frame = -1;
+    stage_freed = -1;
+    last_start = -100;
+    next_stop_expect = -1;
+    stage_full_since = -1;
+    group_first_p0 = -1;
     unload_latency = -1;
+    turn_min = 1 << 30;
     exact_worst = 0;
     exact_worst_bound = 0;
 
@@ -926,7 +1162,7 @@ module btn_core_tb
     drive_idle_load();
     for (int s = 0; s < NUM_STREAMS; s++) begin
       limit_dip[s] = 0;
-      set_limit(s, (limit_mode == 0) ? MAX_ITER : random_limit());
+      set_limit(s, (limit_mode == 0 || limit_mode == 3) ? MAX_ITER : random_limit());
     end
     for (int f = 0; f < num_frames; f++) load_queue.push_back(f);
     load_frame_now = -1;
@@ -944,10 +1180,19 @@ module btn_core_tb
                    ));
     end
     repeat (8) @(negedge i_clk);
-    if (stretch_open) close_stretch();
     if (o_done) report_error("o_done high after the last unload");
-    if (o_slot_free != {SLOTS{1'b1}})
-      report_error($sformatf("o_slot_free %b at the end", o_slot_free));
+    if (!o_idle || !o_stage_free || o_slot_free != {SLOTS{1'b1}}) begin
+      report_error($sformatf(
+                   "at the end: o_idle %0d, o_stage_free %0d, o_slot_free %b",
+                   o_idle,
+                   o_stage_free,
+                   o_slot_free
+                   ));
+    end
+    if (queue_mode && groups_checked != num_frames / SLOTS) begin
+      report_error($sformatf(
+                   "queue set: %0d of %0d groups checked", groups_checked, num_frames / SLOTS));
+    end
 
     // Results
     passed = 0;
@@ -963,15 +1208,35 @@ module btn_core_tb
     $display("  unload begins %0d cycles after i_unload_start", unload_latency);
     $display("  status equal on all beats in %0d of %0d unloads", status_all_beats,
              status_all_beats + status_last_only);
-    $display("  %0d completion times measured exactly, worst %0d of bound %0d (%.2f)", exact_count,
-             exact_worst, exact_worst_bound, exact_ratio_max);
+    $display(
+        "  %0d completion times from slot entry measured exactly, worst %0d of bound %0d (%.2f)",
+        exact_count, exact_worst, exact_worst_bound, exact_ratio_max);
     $display("  completion lower bounds up to %.2f of bound", lower_ratio_max);
+    $display("  inside: completion from slot entry worst %0d of bound %0d (%.2f)", inner_worst,
+             inner_worst_bound, inner_ratio_max);
+    if (turn_count > 0) begin
+      $display(
+          "  inside: %0d swaps at the stop, slot turn %0d to %0d cycles from the last P4 to the next P0",
+          turn_count, turn_min, turn_max);
+    end else begin
+      $display("  inside: no swap at the stop");
+    end
+    $display("  inside: %0d swaps after a wait for the result stage", waited_swaps);
+    $display("  inside: longest stage wait %0d, longest result-stage wait %0d cycles",
+             stage_wait_max, result_wait_max);
     $display("  %0d early stops, %0d limit stops, %0d of them after the limit fell below n",
              early_stops, limit_stops, late_cuts);
     $display("  %0d governor cuts, %0d parity failures, %0d out of order", gov_cuts, parity_fails,
              out_of_order);
     $display("  %0d cycles with %0d distinct codes busy", distinct_busy_cycles, SLOTS);
-    $display("  %0d loads in the cycle their slot became free", loads_on_free);
+    $display("  %0d loads in the cycle the stage became free, %0d next-stop checks", loads_on_free,
+             next_stop_checks);
+    if (limit_mode == 3)
+      $display("  %0d limit changes in the P4 cycle of a last layer", stop_limit_changes);
+    if (queue_mode) begin
+      $display("  %0d groups stopped in consecutive owned cycles and left in stop order",
+               groups_checked);
+    end
     if (reset_count > 0) begin
       $display("  %0d resets under traffic, %0d frames loaded again", resets_done, frames_reloaded);
       $display("  %0d loads in the first cycle after reset", loads_after_reset);
@@ -990,11 +1255,7 @@ module btn_core_tb
   property p_load_beats;
     @(posedge i_clk) disable iff (!i_rst_n)
     i_load_valid && i_load_beat == 2'd0 |=>
-        i_load_valid && i_load_beat == 2'd1 && $stable(
-        i_load_slot
-    ) ##1 i_load_valid && i_load_beat == 2'd2 && $stable(
-        i_load_slot
-    );
+        i_load_valid && i_load_beat == 2'd1 ##1 i_load_valid && i_load_beat == 2'd2;
   endproperty
   a_load_beats :
   assert property (p_load_beats)
@@ -1002,8 +1263,8 @@ module btn_core_tb
 
   a_load_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_load_valid && i_load_beat == 2'd0 |-> o_slot_free[i_load_slot])
-  else report_error("load into a busy slot");
+      i_load_valid && i_load_beat == 2'd0 |-> o_stage_free)
+  else report_error("load into a busy stage");
 
   a_start_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_unload_start |-> o_done)

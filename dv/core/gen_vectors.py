@@ -67,6 +67,21 @@ SETS = {
         kinds={"ones": 0.8, "clean": 0.2}, early_term=0.0,
         max_iter=(8, 8), shorten=0.0, punct=0.3,
         unload_delay=0, load_gap=0, limit_mode=0, junk_order=0, resets=0),
+    # Back-to-back frames of two codes, where the last layer of each shares
+    # columns with the first layer of the other at other shifts. The bench
+    # changes the limit in the P4 cycle of last layers (limit mode 3).
+    "turn": dict(
+        frames=(240, 60), codes=None, cycle=True,
+        kinds={"awgn": 0.8, "clean": 0.2}, early_term=1.0,
+        max_iter=(3, 8), shorten=0.2, punct=0.2,
+        unload_delay=0, load_gap=0, limit_mode=3, junk_order=0, resets=0),
+    # Groups that run 8, 7, 6 and 5 iterations, placed by the bench so that
+    # they stop in consecutive owned cycles, with every unload held back.
+    "queue": dict(
+        frames=(16, 8), codes=[("a", "910")], cycle=True,
+        kinds={"awgn": 0.7, "clean": 0.3}, early_term=0.0,
+        max_iter=(8, 8), iter_pattern=(8, 7, 6, 5), shorten=0.0, punct=0.0,
+        unload_delay=12, load_gap=0, limit_mode=0, junk_order=0, resets=0),
 }
 
 
@@ -123,9 +138,28 @@ def choose(rng, table):
     return names[rng.choice(len(names), p=weights / weights.sum())]
 
 
+def turn_pair(z):
+    """Two codes whose last and first layers meet on the most columns at other shifts."""
+    loaded = {key: codes.load_code(key[0], key[1], z) for key in ALL_CODES}
+
+    def clashes(first, second):
+        last_row = first.shifts[first.order[first.rows - 1]]
+        first_row = second.shifts[second.order[0]]
+        return int(np.count_nonzero((last_row >= 0) & (first_row >= 0) & (last_row != first_row)))
+
+    pairs = [(min(clashes(loaded[a], loaded[b]), clashes(loaded[b], loaded[a])), a, b)
+             for a in ALL_CODES for b in ALL_CODES if a < b]
+    best = max(pairs)
+    if best[0] == 0:
+        raise SystemExit("no code pair shares columns across a frame boundary")
+    return [best[1], best[2]]
+
+
 def make_set(name, spec, z, seed, out_dir):
     rng = np.random.default_rng(seed)
     count = spec["frames"][0 if z <= 16 else 1]
+    if spec["codes"] is None:
+        spec = dict(spec, codes=turn_pair(z))
     loaded = {key: codes.load_code(key[0], key[1], z) for key in spec["codes"]}
     lines = ["set {} {} {} {} {} {} {}".format(
         name, count, spec["unload_delay"], spec["load_gap"], spec["limit_mode"],
@@ -143,6 +177,8 @@ def make_set(name, spec, z, seed, out_dir):
         early_term = bool(rng.random() < spec["early_term"])
         low, high = spec["max_iter"]
         max_iter = int(rng.integers(low, high + 1))
+        if "iter_pattern" in spec:
+            max_iter = spec["iter_pattern"][index % len(spec["iter_pattern"])]
         shorten = 0
         if rng.random() < spec["shorten"]:
             shorten = 16 * z if rng.random() < 0.25 else 8 * int(rng.integers(1, 2 * z + 1))

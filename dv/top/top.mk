@@ -53,6 +53,7 @@ TOPTB_INIT ?= 2
 
 TOPTB_SVA := $(addprefix $(TOPTB_ROOT)/dv/formal/,btn_top_sva.sv btn_ctab_sva.sv btn_core_sva.sv \
   btn_stat_sva.sv btn_lbuf_record.sv btn_lbuf_sva.sv btn_csr_sva.sv btn_sva_bind.sv)
+TOPTB_SVA += $(addprefix $(TOPTB_ROOT)/dv/top/,btn_turn_pkg.sv btn_turn_mon.sv btn_turn_bind.sv)
 TOPTB_SOURCES := $(wildcard $(TOPTB_ROOT)/rtl/*.sv $(TOPTB_ROOT)/rtl/macros/*.sv) $(wildcard $(TOPTB_ROOT)/rtl/*.f) \
   $(TOPTB_ROOT)/dv/top/btn_tb_pkg.sv $(TOPTB_ROOT)/dv/top/btn_top_tb.sv $(TOPTB_SVA)
 # Verilator compiles the model's hot code at -Os. At -O1 the core's large files
