@@ -156,10 +156,11 @@ columns 16b to 16b + 15 in the layout of the load bus. The status
 (``core_status_t``) is valid on beat 2. There is no backpressure. The ROB
 starts the same core again only after its last beat.
 
-The core built here sends its first beat three cycles after the start and
-unloads its lowest-numbered finished slot. The flipped-bit count is valid on
-beat 2 only, because its sum finishes one cycle after the last read. The
-other status fields hold on all three beats.
+The core built here unloads its result stage (see Slot turnover under Core
+pipeline) and sends its first beat ``UNLOAD_LATENCY`` (three) cycles after
+the start. Columns 36 to 39 of beat 2 read as 0. The flipped-bit count is
+valid on beat 2 only, because its sum finishes one cycle after the last
+read. The other status fields hold on all three beats.
 
 Dispatch
 --------
@@ -255,12 +256,82 @@ The check-message banks are read at P0 and written at P3, three phases apart,
 so the read and the write always fall in banks of opposite slot parity. Q and
 the old hard decisions are carried from P1 to P4 instead of re-reading the APP
 registers. The iteration limit is read in the P4 cycle of an iteration's last
-layer. From load end to done a frame takes 4M times its iterations plus 2 to 5
-cycles.
+layer. From its entry into a slot to its first cycle in DONE a frame takes 4M
+times its iterations plus 2 to 5 cycles.
 
 Lane selection places the k-th block of a row, in column c, on lane
 max(k, c - 8). Every lane then chooses among nine columns and every column
 returns from nine lanes, for any row of up to 32 blocks.
+
+Slot turnover
+~~~~~~~~~~~~~
+
+Each core has a one-frame load stage in front of its slots and a one-frame
+result stage behind them (``btn_core_stage``, ``btn_core_turn`` and
+``btn_core_unload``), so a slot holds a frame only while it decodes. A slot
+is FREE, RUN or DONE.
+
+- The load bus writes the stage: the LLRs at 5 bits, the rows, and the frame
+  settings of beat 0 with 4 x M x max_iter. Beat 0 needs an empty stage
+  (``o_stage_free``), and the stage reads busy from the next cycle until its
+  frame enters a slot.
+- A complete staged frame enters a free slot at once, or the slot whose
+  result moves out in that cycle. The entry copies the LLRs, sign-extended,
+  into the slot's APP registers with rotation records of 0, together with the
+  channel signs, rows and settings, in one cycle. It uses the APP register
+  input that the load bus used before, beside the P4 write-back.
+- The stop is registered. A slot enters DONE in the cycle after its last
+  layer's P4, and the layer issued speculatively at that P4's P0 reaches P1
+  in the same cycle and is dropped there.
+- Done slots queue in stop order. The oldest moves to the result stage as
+  soon as the stage is free, which is its first DONE cycle when the stage is
+  already free. The result stage takes the hard decisions of the 36
+  information columns in the shifted domain with their rotation records,
+  their channel signs, the row count, shortening, puncturing and the status.
+- When a frame is staged, it enters the slot in the cycle of the move, so its
+  first P0 is the slot's next owned P0, four cycles after the last P4 of the
+  frame before (the slot turn).
+- The result stage raises ``o_done`` until the unload starts. It is free
+  again after the last read, four cycles after the start, so the next move
+  can come before the last beat of the unload has left.
+
+At Z = 64 the stage holds 15,700 bits and the result stage 4,900, against
+82 kbit of APP registers per core. Only the valid flags of the two stages,
+the slot states and the queue count are reset.
+
+==========================  ==================================================
+Port                        Meaning
+==========================  ==================================================
+``o_stage_free``            The stage is empty, so beat 0 may come
+``o_slot_free[s]``          Slot s holds no frame
+``o_idle``                  Stage, slots and result stage empty, no unload
+                            under way
+``o_slot_release``          A frame left its slot for the result stage in
+                            the previous cycle (one-cycle pulse)
+``o_slot_release_stream``   The stream of that frame
+``o_next_stop``             Registered, the smallest 4 x M x max_iter less
+                            the cycles since entry over the running slots,
+                            saturating at 0, and 0 while a slot is free or
+                            done
+``NUM_CORES``               Cores on the unload bus, for the wait bounds
+                            (default 8)
+==========================  ==================================================
+
+The assertions at the end of ``btn_core`` state the bounds, with one unload
+round U = (NUM_CORES - 1) x 3 + 5 cycles (every other core's beats, then this
+core's start-to-last-beat latency):
+
+- A frame stops within 4 x M x max_iter + 8 cycles of its entry.
+- A done slot waits at most SLOTS x U cycles for the result stage.
+- A complete staged frame waits at most E + U cycles, where E is 0 with a
+  free or done slot and otherwise the smallest left count of the running
+  slots plus 7.
+- Both waits hold while the ROB starts a done core within
+  (NUM_CORES - 1) x 3 cycles, which ``a_unload_served`` checks.
+
+``make core-test`` measured a slot turn of exactly four cycles on every swap
+at a stop, and 325 cycles at most from entry to stop against the bound of
+328 (M = 10, max_iter 8).
 
 Bank references and commits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

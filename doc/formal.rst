@@ -323,11 +323,23 @@ Reset request     A STAT read set up in the reset cycle       1 (helper)      3 
 Completion bound
 ~~~~~~~~~~~~~~~~
 
-``core`` (``btn_core``) proves that every frame is done within
-4 x M x max_iter + 8 cycles of its load end, counted from the cycle after the
-last load beat, with M and max_iter as sent on the load bus. The iteration
+``core`` (``btn_core``) proves that every frame stops within
+4 x M x max_iter + 8 cycles of its entry into a slot, counted from the cycle
+after the entry, with M and max_iter as sent on the load bus. The iteration
 limit of each stream is a free input that can change in any cycle, which
 covers any governor.
+
+The same run proves the two waits around the slots, with one unload round
+U = (NUM_CORES - 1) x 3 + 5 cycles (8 at the proof size of two cores):
+
+- A done slot waits at most SLOTS x U cycles for the result stage.
+- A complete staged frame waits at most E + U cycles for a slot, where E,
+  taken in the stage's first full cycle, is 0 with a free or done slot and
+  otherwise the smallest left count of the running slots plus 7.
+
+The wrapper assumes what the ROB guarantees: it starts a done core within
+(NUM_CORES - 1) x 3 cycles. Loads come whenever the stage is free, and
+unload starts at any time while ``o_done`` is high.
 
 Commit landing
 ~~~~~~~~~~~~~~
@@ -425,8 +437,17 @@ its stream, number, bank and state, and states the free list, the stream
 lists and the words on their way to the egress in terms of that record. A
 chosen frame with no beat read keeps the link to the next frame of its
 stream, and the stream's tail stays valid, so a put-back leaves a sound list.
-The core proof counts the layers issued per slot since load end and ties them
-to the slot's iteration and layer counters. The statistics proof ties the
+The core proof counts the layers issued per slot since its entry and ties
+them to the slot's iteration and layer counters and to the left count of the
+turnover logic. For the waits it keeps the age of the frame in the result
+stage, tied to the unload progress and to the time ``o_done`` has been high,
+and gives each done slot a budget set in its first done cycle: the cycles the
+result stage may still be held plus one round for every done slot ahead of
+it in the stop-order queue. The budget counts down and is never below what
+it must still cover. The stage keeps the bound it took and is tied to the
+cycles left until an entry is possible: none with a free slot, the result
+stage's remaining time with a done slot, and otherwise the first remaining
+completion bound of a running slot plus U - 1. The statistics proof ties the
 sum in stage C and the word written from stage D to the shadow count. The
 buffer proof states the FIFO count, pointers and entries, the free flags and
 the slot streams in terms of the slot record, and keeps the numbers of the
@@ -549,8 +570,12 @@ a_write_idle_bank     btn_ctab        No shift write to an active or
 a_commit_at_boundary  btn_ctab        A commit lands exactly when pending at
                                       a frame boundary
 a_commit_copy         btn_ctab        The landing copies the shadow map
-a_completion_bound    btn_core        A running slot is done within
-                                      4 x M x max_iter + 8 cycles
+a_completion_bound    btn_core        A running slot stops within
+                                      4 x M x max_iter + 8 cycles of entry
+a_result_wait         btn_core        A done slot waits at most SLOTS x U
+                                      cycles for the result stage
+a_stage_wait          btn_core        A staged frame waits at most E + U
+                                      cycles for a slot
 a_update_sum          btn_stat_rmw    Every update in stage B adds its
                                       increment to the count of all earlier
                                       updates of its bank and entry

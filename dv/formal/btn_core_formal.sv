@@ -214,7 +214,7 @@ module btn_core_formal
     end else if (u_core.move) begin
       result_age_r <= COUNT_W'(1);
     end else begin
-      result_age_r <= result_valid ? result_age_r + 1'b1 : '0;
+      result_age_r <= (result_valid && !u_core.u_unload.last_read) ? result_age_r + 1'b1 : '0;
     end
   end
 
@@ -339,8 +339,10 @@ module btn_core_formal
 
       // running slots
       for (int slot = 0; slot < SLOTS; slot++) begin
-        assert (running_r[slot] == (u_core.state_r[slot] == SLOT_RUN));
-        if (running_r[slot]) begin
+        assert ((u_core.state_r[slot] == SLOT_FREE) || (u_core.state_r[slot] == SLOT_RUN)
+                || (u_core.state_r[slot] == SLOT_DONE));
+        if (u_core.state_r[slot] == SLOT_RUN) begin
+          assert (running_r[slot]);
           assert (u_core.frame_r[slot].rows == rows_r[slot]);
           assert (u_core.frame_r[slot].max_iter == max_iter_r[slot]);
           assert (rows_r[slot] >= ROWS_W'(MIN_ROWS) && rows_r[slot] <= ROWS_W'(MAX_ROWS));
@@ -401,9 +403,9 @@ module btn_core_formal
       for (int slot = 0; slot < SLOTS; slot++) begin
         if ((u_core.state_r[slot] == SLOT_DONE) && !first_done[slot]) begin
           assert (ahead[slot] < COUNT_W'(u_core.u_turn.count_r));
-          assert (budget_r[slot] >= result_left + ahead[slot] * COUNT_W'(ROUND));
+          assert (32'(budget_r[slot]) >= 32'(result_left) + 32'(ahead[slot]) * ROUND);
           assert (budget_r[slot] <= initial_r[slot]);
-          assert (wait_r[slot] + budget_r[slot] == initial_r[slot]);
+          assert (32'(wait_r[slot]) + 32'(budget_r[slot]) == 32'(initial_r[slot]));
           assert (32'(initial_r[slot]) <= SLOTS * ROUND - 1);
         end
       end
@@ -412,9 +414,9 @@ module btn_core_formal
       if (stage_full) begin
         assert (u_core.u_stage.busy_r);
         if (stage_wait_r != '0) begin
-          assert (stage_bound_r >= stage_wait_r + entry_left);
+          assert (32'(stage_bound_r) >= 32'(stage_wait_r) + 32'(entry_left));
         end else begin
-          assert (earliest_stop + COUNT_W'(ROUND) >= entry_left + 1'b1);
+          assert (32'(earliest_stop) + ROUND >= 32'(entry_left) + 1);
         end
       end
     end

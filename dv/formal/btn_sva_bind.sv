@@ -42,15 +42,19 @@ bind btn_ctab btn_ctab_sva u_ctab_sva (
 );
 
 bind btn_core btn_core_sva #(
-    .SLOTS(SLOTS)
+    .SLOTS(SLOTS),
+    .NUM_CORES(NUM_CORES)
 ) u_core_sva (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_load_valid(i_load_valid),
-    .i_load_slot(i_load_slot),
-    .i_load_beat(i_load_beat),
-    .i_load_frame(i_load_frame),
-    .i_state(state_r)
+    .i_stage_full(stage_full),
+    .i_stage_frame(stage_frame),
+    .i_enter(enter),
+    .i_enter_slot(enter_slot),
+    .i_state(state_r),
+    .i_left(u_turn.left_r),
+    .i_done(o_done),
+    .i_unload_start(i_unload_start)
 );
 
 bind btn_stat_rmw btn_stat_sva #(
