@@ -367,7 +367,10 @@ formal`` with all 15 proofs took 463 s in all at a load average near 12, of
 which the register block runs took 6 s and 7 s.
 
 Runtimes are from one run of ``make formal`` (127 s in all) on the shared
-8-core machine with a load average near 10. A run of the same proofs at a
+8-core machine with a load average near 10. The core proof changed with the
+load and result stages, and its runtime is from one run of
+``make formal-core`` on its own at a load average near 24, with the cover
+cycles of ``cover_core`` from one run of ``make formal-cover_core``. A run of the same proofs at a
 load average near 13, with a Verilator build beside it, took 217 s in all.
 
 ============  ============  =====  ======================  =====  ======  ========
@@ -378,7 +381,7 @@ rob_rx2       btn_rob       RX2    k-induction, Yices      12     pass    35 s
 disp_trx      btn_disp      TRX    pdr                     --     pass    2 s
 disp_rx2      btn_disp      RX2    pdr                     --     pass    2 s
 ctab          btn_ctab      both   k-induction, Yices      2      pass    12 s
-core          btn_core      both   k-induction, Yices      6      pass    26 s
+core          btn_core      both   k-induction, Yices      6      pass    105 s
 stat          btn_stat_rmw  both   k-induction, Yices      4      pass    6 s
 lbuf_trx      btn_lbuf      TRX    k-induction, Bitwuzla   2      pass    7 s
 lbuf_rx2      btn_lbuf      RX2    k-induction, Bitwuzla   2      pass    16 s
@@ -412,8 +415,11 @@ cover_disp  Third ROB allocation for stream 0              10
 cover_disp  Last load beat of a frame                      9
 cover_ctab  Encoder release of a bank's last reference     6
 cover_ctab  Shift write to bank 0                          9
-cover_core  Slot 0 in its third iteration                  37
-cover_core  Unload start of a frame with max_iter 3        21
+cover_core  Slot 0 in its third iteration                  41
+cover_core  Unload start of a frame with max_iter 3        26
+cover_core  A frame enters the slot that stopped, in its   25
+            first done cycle
+cover_core  Slot 1 waits in DONE while the stage is full   27
 cover_stat  Update of the ending interval in stage B       2
             after a snapshot
 cover_stat  Watched entry in stages B, C and D at once     4
@@ -492,6 +498,11 @@ Parts left out
 - ``core`` cuts the flip flag of P4 and the parity failure flag of P3, so
   early termination can fire after any iteration. LLRs, APP values and check
   messages are free.
+- ``core`` runs with two slots and two cores (U = 8). With two slots only one
+  done slot can wait behind the result stage, because the other slot then
+  holds a frame that entered at the last move and runs longer than U. The
+  stop-order queue of four slots is covered by simulation only (the
+  ``queue`` set of ``make core-test``).
 - Reset is asserted in the first cycle of every proof and not again.
 - The time from a COMMIT write to the frame boundary depends on the source.
   A source that stops mid-frame delays it until ING_ABORT.

@@ -5,7 +5,12 @@ The top-level testbench drives a shipped top (``btn_trx`` or ``btn_rx2``)
 through its ports only. Expected frames come from the fixed-point reference
 model in ``dv/model``, which is run on the LLRs that the ingress is specified
 to use, so a frame with a length error is checked against the model on its
-padded LLRs. The bench never reads a value from inside the design.
+padded LLRs. The bench never reads a value from inside the design, with one
+exception that checks nothing: ``btn_turn_mon`` is bound into every core and
+prints three lines starting with ``turnover:`` at the end of a run. They give
+the mean and largest number of cycles a slot was held beyond 4 x M x
+iterations, a staged frame waited for a slot and a done slot waited for the
+result stage, over all frames of all cores.
 
 Testbench
 ---------
@@ -550,7 +555,8 @@ gov_load        Every port at the target point, back to back, egress
                 ready, governor at its reset settings. No TREADY low cycle
                 after the first frame and fewer than 1% of frames cut.
 gov_load_long   gov_load with 2,000 frames at Z = 64 on TRX (the governor
-                target, ``make toptb-gov``).
+                target, ``make toptb-gov``). The ``turnover:`` lines give
+                the slot overhead.
 gov_overload    Every port at the overload point. At least one frame of
                 every stream is cut, and every cut frame runs two or more
                 iterations and matches the model at its reported count. In

@@ -446,7 +446,7 @@ module btn_core_formal
       cover (running_r[0] && (u_core.iter_r[0] == ITER_W'(2)));
       cover (unload_start && (max_iter_r[0] == ITER_W'(3)));
       cover (u_core.stop_r && u_core.enter && (u_core.enter_slot == u_core.stop_slot_r));
-      cover ((u_core.state_r[0] == SLOT_DONE) && (u_core.state_r[1] == SLOT_DONE) && stage_full);
+      cover ((u_core.state_r[1] == SLOT_DONE) && !first_done[1] && stage_full);
     end
   end
 `endif

@@ -11,7 +11,7 @@ mode cover
 rob: depth 24
 disp: depth 12
 ctab: depth 12
-core: depth 40
+core: depth 44
 stat: depth 12
 lbuf: depth 24
 

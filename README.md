@@ -102,7 +102,7 @@ customer's figures and are not adjusted to results.
 | Latency, same run, last LLR to last information beat | 400 cycles | 157 cycles at most, 155.5 on average | `make toptb-long` |
 | Accuracy, fixed-point model against floating layered sum-product at FER 1e-2, 5,000 frames a point | within 0.3 dB | 0.05 dB at rate 3/4, 0.08 dB at rate 9/10 | `make model` |
 | Bit-exactness of the RTL against the model | every frame | every frame checked by the core and top-level suites | `make test` |
-| Core completion, load end to done | 4 x M x max_iter + 8 cycles | worst 325 of 328 cycles in the core unit suite | `make core-test` |
+| Core completion, slot entry to stop | 4 x M x max_iter + 8 cycles | worst 325 of 328 cycles in the core unit suite, and a slot turn of exactly 4 cycles from the last P4 to the next frame's first P0 on every swap at a stop | `make core-test` |
 | Backlog after a 600-cycle egress stall, rate 3/4, TRX, Z = 16 | LLR buffer back to its level before the stall | back after 98 cycles, no TREADY stall afterwards | `make toptb-test` (`dispatch_stall`) |
 | ROB occupancy peak, rate 3/4 with frames at cap 8 | within 72 entries | 72 | `make toptb-test` (`rob_peak`) |
 | Core timing, whole core at Z = 16, ASAP7 slow corner, synthesis only, RAMs as flops, on the core before its processes were split for the synthesis front end (same logic) | 2.5 ns | no negative slack, worst stage P0 with 835 ps | `make synth-core SYN_Z=16` |
@@ -111,7 +111,7 @@ customer's figures and are not adjusted to results.
 | Encoder throughput, rate 9/10, no shortening, source at three beats every five cycles | one coded beat every cycle, TREADY high for 2,000 frames | 5.00 cycles a frame over 2,000 frames at Z = 16 and 400 at Z = 64, TREADY low for 0 cycles | `make enc-test` |
 | Decoder and encoder at full load together, TRX rate 3/4, one bank, 300 frames each way | no stall on either side | LLR TREADY and encoder TREADY low for 0 cycles, no idle cycle on the coded output | `make enc-test` (duplex) |
 | Statistics update rate: every input port ending a frame in about four cycles of five with stalls and aborts, a one-beat egress frame every cycle, an encoder frame every three cycles, snapshots | no lost update | 4,576 counter reads a seed (832 under the worst load) equal to an independent Python model, up to 4 counter words written in one cycle, 3,084 updates of the same word in consecutive cycles (TRX seed 1), 3 seeds per build | `make stat-test` |
-| Formal proofs at Z = 4: ROB order and release, dispatcher order and bank use, code-table bank safety and commit landing, core completion bound, LLR buffer order and slot ownership (4 slots), no lost statistics update (4 entries), register block error counters and STAT read wait states (with the statistics unit at the product size); at the product size: statistics event capture, snapshot interval and windowed mean | proved, every run decided | 15 of 15 proved (k-induction or PDR), 410 s of proof time in all within the CI run | `make formal` |
+| Formal proofs at Z = 4: ROB order and release, dispatcher order and bank use, code-table bank safety and commit landing, core completion bound, LLR buffer order and slot ownership (4 slots), no lost statistics update (4 entries), register block error counters and STAT read wait states (with the statistics unit at the product size); at the product size: statistics event capture, snapshot interval and windowed mean | proved, every run decided | 15 of 15 proved (k-induction or PDR), 410 s of proof time in all within the CI run. The core proof now counts from slot entry and adds the stage and result-stage waits, and was run on its own since: proved by k-induction at depth 6 in 105 s (`make formal-core`) | `make formal` |
 | Code coverage of the RTL, Verilator line and branch points after the exclusions of `dv/coverage/exclusions.txt`, Z = 16 top-level and unit runs | 90% of lines and of branches, every cover point of the test plan | 538 of 538 line points, 768 of 768 branch points (100%), 26 of 26 cover points hit | `make coverage` |
 | Mutants in CI, 36 planted one-line faults: the 30 first drawn (two of them replaced after their lines were removed), 3 for the encoder and 3 for the statistics | every fault caught, proved equivalent or waived with a reason | 33 caught, row 25 proved equivalent by eqy (Z = 4, two slots, submodules as black boxes, sby on the 8 of 105 partitions that differ, 42 s), row 34 proved equivalent from reset by a SymbiYosys miter and counted as a waiver, row 19 waived (not visible at the ports). 36 rows in 453 s within the CI run | `make mutants` |
 | Frame-path units at Z = 64 (dispatcher, ROB, code table, registers), RAMs as timed black boxes, on an earlier revision without the governor, dispatch policy and new registers | 2.5 ns | no negative slack, worst 645 ps (an input-to-output path of the dispatcher) | `make synth-units` |
@@ -134,6 +134,20 @@ Features not built yet:
 - `stat_reset_traffic`, `stat_snap_edge`, `stat_reset` and `hdr_wait` run
   in CI at Z = 16 only. They passed at Z = 64 on both builds outside CI (see
   [doc/testplan.rst](doc/testplan.rst)).
+
+Weaknesses of the slot turnover:
+
+- The stage and result-stage wait bounds of the core hold only while the ROB
+  starts a done core within (NUM_CORES - 1) x 3 cycles, which the core
+  asserts (`a_unload_served`). The core unit bench builds the core with
+  NUM_CORES = 11, because its unload delays reach 30 cycles.
+- The core proof runs with two slots, where at most one done slot can wait
+  for the result stage. The stop-order queue of four slots is covered only
+  by the `queue` set of `make core-test`.
+- `o_next_stop` counts down from 4 x M x max_iter, not from the cap that the
+  governor's limit gives.
+- The core unit bench reads signals inside the core for its slot-turn and
+  wait figures and to place the frames of the `queue` set.
 
 Targets missed or not measured:
 
