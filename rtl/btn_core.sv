@@ -715,8 +715,8 @@ module btn_core
 
   for (genvar position = 0; position < ROWS_PER_BEAT; position++) begin : g_row_assert
     a_row_blocks :
-    assert property ((i_load_valid
-                      && int'(i_load_beat) * ROWS_PER_BEAT + position < int'(stage_frame.rows))
+    assert property ((i_load_valid && int'(i_load_beat) * ROWS_PER_BEAT + position
+                      < (load_first ? int'(i_load_frame.rows) : int'(stage_frame.rows)))
                      |-> $countones(
         i_load_rows[position].mask
     ) <= LANES);
