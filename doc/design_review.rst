@@ -235,8 +235,10 @@ and the plan before its design, with these results.
      - The completion bound runs from the frame's entry into a slot to its
        stop. The load-stage wait and the result-stage wait get bounds of
        their own.
-     - Not yet run: the core completion proof and its SVA twin, with the two
-       wait bounds.
+     - ``make formal-core`` (completion from slot entry, result-stage wait
+       and stage wait, two slots). ``btn_core_sva`` is bound into the
+       top-level builds, and it held in one build of the core unit bench
+       outside the suite (sets rates, random, queue, turn and reset, Z = 16).
    * - 19
      - Rate 3/4 with a sink taking one beat in three. The ROB and the buffer
        fill, and in the cycle after each ROB entry frees, dispatch is not
@@ -283,8 +285,9 @@ and the plan before its design, with these results.
        unloads round robin over cores. The result-stage wait is at most
        SLOTS unload rounds and the stage wait the earliest stop plus one
        round.
-     - Not yet run: a formal bound with one core of four slots and a
-       top-level burst in which frames stop in consecutive owned cycles.
+     - ``queue`` set of ``make core-test`` (four slots stop in consecutive
+       owned cycles with unloads held back, and leave in stop order). Not
+       yet run: a formal bound with four slots and a top-level burst.
    * - 23
      - Rate 3/4 at 91% load. When no core has a free slot, a head frame sent
        to any core with an empty stage can wait a whole run there, the ROB
@@ -306,9 +309,9 @@ and the plan before its design, with these results.
      - The stop decision is registered and the swap follows one cycle later,
        after the last write-back. The new frame starts at the slot's next
        owned P0, one slot turn (four cycles) after the stop.
-     - Not yet run: core unit frames back to back whose last and first
-       layers share columns with different shifts, with early termination
-       and a limit that changes at the stop.
+     - ``turn`` set of ``make core-test``: frames back to back whose last
+       and first layers share 20 columns at other shifts, early termination
+       on, and the limit changed in P4 cycles of last layers.
    * - 25
      - CORE_STS reads parked while a result still waits in the result stage,
        or when the park is written just after a dispatch decision for that
