@@ -389,15 +389,21 @@ csr_trx       btn_csr       TRX    k-induction, Bitwuzla   2      pass    8 s
 csr_rx2       btn_csr       RX2    k-induction, Bitwuzla   2      pass    7 s
 ============  ============  =====  ======================  =====  ======  ========
 
-We checked that the statistics and buffer wrappers can fail. Each was run
-in bounded mode on a copy of the RTL outside the repository with one planted
-fault, and each run failed:
+We checked that the statistics, buffer and core wrappers can fail. Each was
+run in bounded mode on a copy of the RTL outside the repository with one
+planted fault, and each run failed:
 
 - ``stat`` (8 steps) without forwarding from stage C, and again without
   forwarding from stage D.
 - ``lbuf`` (16 steps, RX2) with an arrival FIFO whose read pointer never
   advances, with a taken slot left free, and with a lone free slot offered
   to both ports.
+- ``core`` (48 steps, helper invariants removed) with a done slot that
+  moves to the result stage only while a frame is staged. The result-stage
+  wait failed at step 42. The same run with the result stage freed one cycle
+  late passed 36 steps, because at two slots a staged frame cannot meet a
+  result stage that has just been filled, so the stage-wait bound keeps
+  slack against that fault.
 
 Every cover statement was reached in one run of ``make formal-cover``
 (105 s in all, same machine and load). ``csr_cover`` (RX2) was added later
