@@ -323,11 +323,23 @@ Reset request     A STAT read set up in the reset cycle       1 (helper)      3 
 Completion bound
 ~~~~~~~~~~~~~~~~
 
-``core`` (``btn_core``) proves that every frame is done within
-4 x M x max_iter + 8 cycles of its load end, counted from the cycle after the
-last load beat, with M and max_iter as sent on the load bus. The iteration
+``core`` (``btn_core``) proves that every frame stops within
+4 x M x max_iter + 8 cycles of its entry into a slot, counted from the cycle
+after the entry, with M and max_iter as sent on the load bus. The iteration
 limit of each stream is a free input that can change in any cycle, which
 covers any governor.
+
+The same run proves the two waits around the slots, with one unload round
+U = (NUM_CORES - 1) x 3 + 5 cycles (8 at the proof size of two cores):
+
+- A done slot waits at most SLOTS x U cycles for the result stage.
+- A complete staged frame waits at most E + U cycles for a slot, where E,
+  taken in the stage's first full cycle, is 0 with a free or done slot and
+  otherwise the smallest left count of the running slots plus 7.
+
+The wrapper assumes what the ROB guarantees: it starts a done core within
+(NUM_CORES - 1) x 3 cycles. Loads come whenever the stage is free, and
+unload starts at any time while ``o_done`` is high.
 
 Commit landing
 ~~~~~~~~~~~~~~
@@ -355,7 +367,10 @@ formal`` with all 15 proofs took 463 s in all at a load average near 12, of
 which the register block runs took 6 s and 7 s.
 
 Runtimes are from one run of ``make formal`` (127 s in all) on the shared
-8-core machine with a load average near 10. A run of the same proofs at a
+8-core machine with a load average near 10. The core proof changed with the
+load and result stages, and its runtime is from one run of
+``make formal-core`` on its own at a load average near 24, with the cover
+cycles of ``cover_core`` from one run of ``make formal-cover_core``. A run of the same proofs at a
 load average near 13, with a Verilator build beside it, took 217 s in all.
 
 ============  ============  =====  ======================  =====  ======  ========
@@ -366,7 +381,7 @@ rob_rx2       btn_rob       RX2    k-induction, Yices      12     pass    35 s
 disp_trx      btn_disp      TRX    pdr                     --     pass    2 s
 disp_rx2      btn_disp      RX2    pdr                     --     pass    2 s
 ctab          btn_ctab      both   k-induction, Yices      2      pass    12 s
-core          btn_core      both   k-induction, Yices      6      pass    26 s
+core          btn_core      both   k-induction, Yices      6      pass    105 s
 stat          btn_stat_rmw  both   k-induction, Yices      4      pass    6 s
 lbuf_trx      btn_lbuf      TRX    k-induction, Bitwuzla   2      pass    7 s
 lbuf_rx2      btn_lbuf      RX2    k-induction, Bitwuzla   2      pass    16 s
@@ -374,15 +389,21 @@ csr_trx       btn_csr       TRX    k-induction, Bitwuzla   2      pass    8 s
 csr_rx2       btn_csr       RX2    k-induction, Bitwuzla   2      pass    7 s
 ============  ============  =====  ======================  =====  ======  ========
 
-We checked that the statistics and buffer wrappers can fail. Each was run
-in bounded mode on a copy of the RTL outside the repository with one planted
-fault, and each run failed:
+We checked that the statistics, buffer and core wrappers can fail. Each was
+run in bounded mode on a copy of the RTL outside the repository with one
+planted fault, and each run failed:
 
 - ``stat`` (8 steps) without forwarding from stage C, and again without
   forwarding from stage D.
 - ``lbuf`` (16 steps, RX2) with an arrival FIFO whose read pointer never
   advances, with a taken slot left free, and with a lone free slot offered
   to both ports.
+- ``core`` (48 steps, helper invariants removed) with a done slot that
+  moves to the result stage only while a frame is staged. The result-stage
+  wait failed at step 42. The same run with the result stage freed one cycle
+  late passed 36 steps, because at two slots a staged frame cannot meet a
+  result stage that has just been filled, so the stage-wait bound keeps
+  slack against that fault.
 
 Every cover statement was reached in one run of ``make formal-cover``
 (105 s in all, same machine and load). ``csr_cover`` (RX2) was added later
@@ -400,8 +421,11 @@ cover_disp  Third ROB allocation for stream 0              10
 cover_disp  Last load beat of a frame                      9
 cover_ctab  Encoder release of a bank's last reference     6
 cover_ctab  Shift write to bank 0                          9
-cover_core  Slot 0 in its third iteration                  37
-cover_core  Unload start of a frame with max_iter 3        21
+cover_core  Slot 0 in its third iteration                  41
+cover_core  Unload start of a frame with max_iter 3        26
+cover_core  A frame enters the slot that stopped, in its   25
+            first done cycle
+cover_core  Slot 1 waits in DONE while the stage is full   27
 cover_stat  Update of the ending interval in stage B       2
             after a snapshot
 cover_stat  Watched entry in stages B, C and D at once     4
@@ -425,8 +449,17 @@ its stream, number, bank and state, and states the free list, the stream
 lists and the words on their way to the egress in terms of that record. A
 chosen frame with no beat read keeps the link to the next frame of its
 stream, and the stream's tail stays valid, so a put-back leaves a sound list.
-The core proof counts the layers issued per slot since load end and ties them
-to the slot's iteration and layer counters. The statistics proof ties the
+The core proof counts the layers issued per slot since its entry and ties
+them to the slot's iteration and layer counters and to the left count of the
+turnover logic. For the waits it keeps the age of the frame in the result
+stage, tied to the unload progress and to the time ``o_done`` has been high,
+and gives each done slot a budget set in its first done cycle: the cycles the
+result stage may still be held plus one round for every done slot ahead of
+it in the stop-order queue. The budget counts down and is never below what
+it must still cover. The stage keeps the bound it took and is tied to the
+cycles left until an entry is possible: none with a free slot, the result
+stage's remaining time with a done slot, and otherwise the first remaining
+completion bound of a running slot plus U - 1. The statistics proof ties the
 sum in stage C and the word written from stage D to the shadow count. The
 buffer proof states the FIFO count, pointers and entries, the free flags and
 the slot streams in terms of the slot record, and keeps the numbers of the
@@ -471,6 +504,11 @@ Parts left out
 - ``core`` cuts the flip flag of P4 and the parity failure flag of P3, so
   early termination can fire after any iteration. LLRs, APP values and check
   messages are free.
+- ``core`` runs with two slots and two cores (U = 8). With two slots only one
+  done slot can wait behind the result stage, because the other slot then
+  holds a frame that entered at the last move and runs longer than U. The
+  stop-order queue of four slots is covered by simulation only (the
+  ``queue`` set of ``make core-test``).
 - Reset is asserted in the first cycle of every proof and not again.
 - The time from a COMMIT write to the frame boundary depends on the source.
   A source that stops mid-frame delays it until ING_ABORT.
@@ -549,8 +587,12 @@ a_write_idle_bank     btn_ctab        No shift write to an active or
 a_commit_at_boundary  btn_ctab        A commit lands exactly when pending at
                                       a frame boundary
 a_commit_copy         btn_ctab        The landing copies the shadow map
-a_completion_bound    btn_core        A running slot is done within
-                                      4 x M x max_iter + 8 cycles
+a_completion_bound    btn_core        A running slot stops within
+                                      4 x M x max_iter + 8 cycles of entry
+a_result_wait         btn_core        A done slot waits at most SLOTS x U
+                                      cycles for the result stage
+a_stage_wait          btn_core        A staged frame waits at most E + U
+                                      cycles for a slot
 a_update_sum          btn_stat_rmw    Every update in stage B adds its
                                       increment to the count of all earlier
                                       updates of its bank and entry
