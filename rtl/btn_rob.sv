@@ -6,6 +6,7 @@ module btn_rob
     parameter int BUILD = BUILD_TRX,
     parameter int NUM_CORES = 8,
     parameter int DEPTH = 72,
+    parameter int LATENCY = UNLOAD_LATENCY,  // unload start to first beat, here
     localparam int OCC_W = $clog2(DEPTH + 1)
 ) (
     input logic i_clk,
@@ -107,7 +108,8 @@ module btn_rob
   btn_rob_unload #(
       .Z        (Z),
       .NUM_CORES(NUM_CORES),
-      .BUF_W    (BUF_W)
+      .BUF_W    (BUF_W),
+      .LATENCY  (LATENCY)
   ) u_unload (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),

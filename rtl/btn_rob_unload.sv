@@ -4,7 +4,8 @@ module btn_rob_unload
 #(
     parameter int Z = 64,
     parameter int NUM_CORES = 8,
-    parameter int BUF_W = 7
+    parameter int BUF_W = 7,
+    parameter int LATENCY = UNLOAD_LATENCY  // start to first beat, here
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -39,7 +40,6 @@ module btn_rob_unload
 
   // BEAT DECODE
   logic [UNLOAD_BEATS-1:0][NUM_CORES-1:0] beat_sel;
-  logic                                   first_seen;
 
   always_comb begin
     for (int b = 0; b < UNLOAD_BEATS; b++) begin
@@ -49,22 +49,21 @@ module btn_rob_unload
     end
   end
 
-  assign first_seen = |beat_sel[0];
-
   // ARBITER
-  // A start is allowed only once the previous start has shown its first
-  // beat, so first beats never coincide and every RAM takes one beat a cycle.
-  logic [NUM_CORES-1:0]            busy_r;
-  logic [NUM_CORES-1:0]            start_r;
-  logic                            first_wait_r;
-  logic [   CORE_W-1:0]            rotate_r;
-  logic [NUM_CORES-1:0]            eligible;
-  logic [NUM_CORES-1:0]            eligible_upper;
-  logic                            may_start;
-  logic                            grant_valid;
-  logic [   CORE_W-1:0]            grant_core;
-  logic [NUM_CORES-1:0]            start_nxt;
-  logic [NUM_CORES-1:0][BUF_W-1:0] core_buf_r;
+  // At most one start a cycle, and every start has its beats exactly LATENCY
+  // to LATENCY + 2 cycles later, so the beats of successive starts follow each
+  // other and every RAM takes at most one beat a cycle. A core stays out of
+  // the choice until its last beat, which keeps one unload per core.
+  localparam int AGES = LATENCY + UNLOAD_BEATS;
+
+  logic [NUM_CORES-1:0] busy_r;
+  logic [NUM_CORES-1:0] start_r;
+  logic [   CORE_W-1:0] rotate_r;
+  logic [NUM_CORES-1:0] eligible;
+  logic [NUM_CORES-1:0] eligible_upper;
+  logic                 grant_valid;
+  logic [   CORE_W-1:0] grant_core;
+  logic [NUM_CORES-1:0] start_nxt;
 
   always_comb begin
     eligible = i_done & ~busy_r;
@@ -86,32 +85,21 @@ module btn_rob_unload
       end
     end
 
-    may_start = (~first_wait_r | first_seen) & i_buf_valid;
-    grant_valid = may_start & (|eligible);
+    grant_valid = i_buf_valid & (|eligible);
     start_nxt = '0;
     start_nxt[grant_core] = grant_valid;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r       <= '0;
-      start_r      <= '0;
-      first_wait_r <= 1'b0;
-      rotate_r     <= '0;
+      busy_r   <= '0;
+      start_r  <= '0;
+      rotate_r <= '0;
     end else begin
-      busy_r       <= (busy_r | start_nxt) & ~beat_sel[LAST_BEAT];
-      start_r      <= start_nxt;
-      first_wait_r <= grant_valid | (first_wait_r & ~first_seen);
+      busy_r  <= (busy_r | start_nxt) & ~beat_sel[LAST_BEAT];
+      start_r <= start_nxt;
       if (grant_valid) begin
         rotate_r <= (32'(grant_core) == NUM_CORES - 1) ? '0 : grant_core + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int c = 0; c < NUM_CORES; c++) begin
-      if (start_nxt[c]) begin
-        core_buf_r[c] <= i_buf_id;
       end
     end
   end
@@ -119,14 +107,32 @@ module btn_rob_unload
   assign o_unload_start = start_r;
   assign o_buf_take     = grant_valid;
 
+  // SCHEDULE
+  // Entry k holds the start of k cycles ago, with its result buffer.
+  logic [AGES-1:0]             sched_valid_r;
+  logic [AGES-1:0][CORE_W-1:0] sched_core_r;
+  logic [AGES-1:0][ BUF_W-1:0] sched_buf_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sched_valid_r <= '0;
+    end else begin
+      sched_valid_r <= {sched_valid_r[AGES-2:0], grant_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sched_core_r <= {sched_core_r[AGES-2:0], grant_core};
+    sched_buf_r  <= {sched_buf_r[AGES-2:0], i_buf_id};
+  end
+
   // WRITE STEERING
   always_comb begin
     for (int b = 0; b < UNLOAD_BEATS; b++) begin
       o_wr_en[b]   = |beat_sel[b];
-      o_wr_buf[b]  = '0;
+      o_wr_buf[b]  = sched_buf_r[LATENCY+b];
       o_wr_data[b] = '0;
       for (int c = 0; c < NUM_CORES; c++) begin
-        o_wr_buf[b]  = o_wr_buf[b] | ({BUF_W{beat_sel[b][c]}} & core_buf_r[c]);
         o_wr_data[b] = o_wr_data[b] | ({BEAT_W{beat_sel[b][c]}} & i_unload_data[c]);
       end
     end
@@ -142,21 +148,17 @@ module btn_rob_unload
   assign o_complete_buf = o_wr_buf[LAST_BEAT];
 
   // ASSERTIONS
-`ifndef SYNTHESIS
-  logic [NUM_CORES-1:0] started_r;
-  logic [          2:0] wait_cycles_r;
+  if (LATENCY < 1) begin : g_latency_check
+    $error("LATENCY must be 1 or more");
+  end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      started_r     <= '0;
-      wait_cycles_r <= '0;
-    end else begin
-      started_r <= (started_r | start_r) & ~beat_sel[0];
-      if (grant_valid) begin
-        wait_cycles_r <= '0;
-      end else if (first_wait_r && !first_seen && (wait_cycles_r != 3'd7)) begin
-        wait_cycles_r <= wait_cycles_r + 3'd1;
-      end
+`ifndef SYNTHESIS
+  logic [UNLOAD_BEATS-1:0][NUM_CORES-1:0] beat_due;
+
+  always_comb begin
+    for (int b = 0; b < UNLOAD_BEATS; b++) begin
+      beat_due[b] = '0;
+      beat_due[b][sched_core_r[LATENCY+b]] = sched_valid_r[LATENCY+b];
     end
   end
 
@@ -164,12 +166,10 @@ module btn_rob_unload
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_unload_start));
   a_start_done_core :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (start_nxt & ~(i_done & ~busy_r)) == '0);
-  a_no_start_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_unload_start & (started_r | ~busy_r)) == '0);
+  a_start_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_unload_start & ~busy_r) == '0);
   a_buf_available :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (|(i_done & ~busy_r)) && !first_wait_r |-> i_buf_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(i_done & ~busy_r)) |-> i_buf_valid);
   a_one_beat_per_ram :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       beat_sel[0]
@@ -180,15 +180,8 @@ module btn_rob_unload
   ));
   a_beat_from_busy_core :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_unload_valid & ~busy_r) == '0);
-  a_first_after_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (beat_sel[0] & ~started_r) == '0);
-  a_first_within_four :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    first_wait_r && (wait_cycles_r >= 3'd4) |-> first_seen);
-  a_beat1_follows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_sel[1] == $past(beat_sel[0]));
-  a_beat2_follows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_sel[2] == $past(beat_sel[1]));
+  a_beats_on_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_sel == beat_due);
 `endif
 
 endmodule

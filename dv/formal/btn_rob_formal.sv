@@ -29,7 +29,7 @@ module btn_rob_formal
 
   localparam int BEAT_W = COLS_PER_BEAT * Z;
   localparam int SEQ_W = ENTRY_W;  // sequence numbers ride in the MCS entry field
-  localparam int FIRST_BEAT_DELAY = 3;
+  localparam int FIRST_BEAT_DELAY = UNLOAD_LATENCY;
   localparam int OCC_W = $clog2(DEPTH + 1);
 
   // RESET IN THE FIRST CYCLE ONLY
@@ -122,7 +122,7 @@ module btn_rob_formal
 
   // CORES
   // A started core returns one pending frame of the environment's choice, as
-  // three beats from the third cycle after the start.
+  // three beats from exactly the third cycle after the start.
   logic [NUM_CORES-1:0][      2:0] unload_step_r;
   logic [NUM_CORES-1:0][TAG_W-1:0] unload_tag_r;
   logic [    DEPTH-1:0]            picked;
@@ -203,7 +203,19 @@ module btn_rob_formal
   end
 
   // PROPERTIES
-  logic [SEQ_W-1:0] out_waiting;
+  localparam int AGES = FIRST_BEAT_DELAY + UNLOAD_BEATS;
+  localparam int CORE_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
+
+  logic [       SEQ_W-1:0]                out_waiting;
+  logic [UNLOAD_BEATS-1:0][NUM_CORES-1:0] ram_beats;
+
+  always_comb begin
+    for (int b = 0; b < UNLOAD_BEATS; b++) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        ram_beats[b][c] = unload_valid[c] && (unload_beat[c] == 2'(b));
+      end
+    end
+  end
 
   assign out_waiting = seq_in_r[out_tuser.stream] - seq_out_r[out_tuser.stream];
 
@@ -493,6 +505,25 @@ module btn_rob_formal
         end
       end
 
+      // one start a cycle, and no two beats on one result RAM
+      assert ((unload_start & (unload_start - 1'b1)) == '0);
+      for (int b = 0; b < UNLOAD_BEATS; b++) begin
+        assert ((ram_beats[b] & (ram_beats[b] - 1'b1)) == '0);
+      end
+
+      // the schedule of starts matches the cores' beat counters
+      for (int k = 0; k < AGES; k++) begin
+        logic due;
+        due = 1'b0;
+        for (int c = 0; c < NUM_CORES; c++) begin
+          if ((k == 0) ? unload_start[c] : (unload_step_r[c] == 3'(k))) begin
+            due = 1'b1;
+            assert (u_rob.u_unload.sched_core_r[k] == CORE_W'(c));
+          end
+        end
+        assert (u_rob.u_unload.sched_valid_r[k] == due);
+      end
+
       // cores unloading
       for (int c = 0; c < NUM_CORES; c++) begin
         assert (u_rob.u_unload.busy_r[c] == (unload_start[c] || (unload_step_r[c] != '0)));
@@ -522,6 +553,7 @@ module btn_rob_formal
       cover (swap);
       cover (entry_free && (out_tuser.stream == 1'b1));
       cover (entry_free && (seq_out_r[0] == SEQ_W'(2)));
+      cover ((unload_start != '0) && (u_rob.u_unload.sched_valid_r[1]));
     end
   end
 `endif
