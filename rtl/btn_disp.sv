@@ -1,4 +1,4 @@
-// Dispatch of buffered frames to free core slots over the load bus.
+// Dispatch of buffered frames to the load stages of the cores over the load bus.
 module btn_disp
   import btn_pkg::*;
 #(
@@ -9,7 +9,6 @@ module btn_disp
     parameter int LBUF_SLOTS = 16,
     parameter int ROB_DEPTH = 72,
     localparam int ROB_OCC_W = $clog2(ROB_DEPTH + 1),
-    localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1,
     localparam int LBUF_SLOT_W = $clog2(LBUF_SLOTS)
 ) (
     input logic i_clk,
@@ -47,37 +46,40 @@ module btn_disp
     output logic      [NUM_STREAMS-1:0] o_core_wait,
 
     // CORES
-    input  logic        [            NUM_CORES-1:0]            i_core_park,
-    input  logic        [            NUM_CORES-1:0][SLOTS-1:0] i_slot_free,
-    output logic        [            NUM_CORES-1:0]            o_load_valid,
-    output logic        [               SLOT_W-1:0]            o_load_slot,
-    output logic        [                      1:0]            o_load_beat,
-    output logic        [COLS_PER_BEAT*Z*LLR_W-1:0]            o_load_llr,
-    output row_t        [        ROWS_PER_BEAT-1:0]            o_load_rows,
-    output core_frame_t                                        o_load_frame,
-    output logic        [            NUM_CORES-1:0]            o_core_loading
+    input  logic        [            NUM_CORES-1:0]             i_core_park,
+    input  logic        [            NUM_CORES-1:0]             i_stage_free,
+    input  logic        [            NUM_CORES-1:0][ SLOTS-1:0] i_slot_free,
+    input  logic        [            NUM_CORES-1:0]             i_slot_release,
+    input  logic        [            NUM_CORES-1:0]             i_slot_release_stream,
+    input  logic        [            NUM_CORES-1:0][STOP_W-1:0] i_next_stop,
+    output logic        [            NUM_CORES-1:0]             o_load_valid,
+    output logic        [                      1:0]             o_load_beat,
+    output logic        [COLS_PER_BEAT*Z*LLR_W-1:0]             o_load_llr,
+    output row_t        [        ROWS_PER_BEAT-1:0]             o_load_rows,
+    output core_frame_t                                         o_load_frame,
+    output logic        [            NUM_CORES-1:0]             o_core_loading
 );
 
   localparam int CORE_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
   localparam int Z_SHIFT = $clog2(Z);
   localparam int LOAD_W = COLS_PER_BEAT * Z * LLR_W;
   localparam logic [1:0] LAST_BEAT = 2'(LOAD_BEATS - 1);
-  localparam int CORE_SLOTS = NUM_CORES * SLOTS;
-  localparam int CORE_CNT_W = $clog2(CORE_SLOTS + 1);
+  localparam int CORE_UNITS = NUM_CORES * (SLOTS + 1);
+  localparam int CORE_CNT_W = $clog2(CORE_UNITS + 1);
   localparam int ROB_FREE_W = ROB_OCC_W + 1;
   localparam logic [1:0] LOAD_GAP = 2'(LOAD_BEATS - 1);
 
-  // STREAM STAGES
-  // Each stream keeps its oldest buffered frame in a stage of its own, so the
-  // choice between streams never waits on the arrival FIFO read.
-  logic        [NUM_STREAMS-1:0]                  head_ready;
-  logic        [NUM_STREAMS-1:0]                  stage_valid_r;
-  logic        [NUM_STREAMS-1:0]                  stage_take;
-  logic        [NUM_STREAMS-1:0][LBUF_SLOT_W-1:0] stage_lbuf_slot_r;
-  logic        [NUM_STREAMS-1:0]                  stage_bank_r;
-  logic        [NUM_STREAMS-1:0][     CODE_W-1:0] stage_code_r;
-  core_frame_t [NUM_STREAMS-1:0]                  stage_frame_r;
-  rob_alloc_t  [NUM_STREAMS-1:0]                  stage_alloc_r;
+  // STREAM HEADS
+  // Each stream keeps its oldest buffered frame in a head register of its own,
+  // so the choice between streams never waits on the arrival FIFO read.
+  logic        [NUM_STREAMS-1:0]                  fifo_valid;
+  logic        [NUM_STREAMS-1:0]                  head_valid_r;
+  logic        [NUM_STREAMS-1:0]                  head_take;
+  logic        [NUM_STREAMS-1:0][LBUF_SLOT_W-1:0] head_lbuf_slot_r;
+  logic        [NUM_STREAMS-1:0]                  head_bank_r;
+  logic        [NUM_STREAMS-1:0][     CODE_W-1:0] head_code_r;
+  core_frame_t [NUM_STREAMS-1:0]                  head_frame_r;
+  rob_alloc_t  [NUM_STREAMS-1:0]                  head_alloc_r;
   frame_desc_t [NUM_STREAMS-1:0]                  take_desc;
   code_cfg_t   [NUM_STREAMS-1:0]                  take_cfg;
   core_frame_t [NUM_STREAMS-1:0]                  take_frame;
@@ -86,11 +88,11 @@ module btn_disp
   logic                                           pick_stream;
 
   always_comb begin
-    head_ready = i_head_valid;
+    fifo_valid = i_head_valid;
     if (BUILD != BUILD_RX2) begin
-      head_ready[1] = 1'b0;
+      fifo_valid[1] = 1'b0;
     end
-    stage_take = head_ready & ~stage_valid_r;
+    head_take = fifo_valid & ~head_valid_r;
   end
 
   always_comb begin
@@ -120,13 +122,13 @@ module btn_disp
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage_valid_r <= '0;
+      head_valid_r <= '0;
     end else begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        if (stage_take[s]) begin
-          stage_valid_r[s] <= 1'b1;
+        if (head_take[s]) begin
+          head_valid_r[s] <= 1'b1;
         end else if (decide && (pick_stream == 1'(s))) begin
-          stage_valid_r[s] <= 1'b0;
+          head_valid_r[s] <= 1'b0;
         end
       end
     end
@@ -134,57 +136,88 @@ module btn_disp
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (stage_take[s]) begin
-        stage_lbuf_slot_r[s] <= i_head_slot[s];
-        stage_bank_r[s]      <= take_desc[s].bank;
-        stage_code_r[s]      <= take_desc[s].code;
-        stage_frame_r[s]     <= take_frame[s];
-        stage_alloc_r[s]     <= take_alloc[s];
+      if (head_take[s]) begin
+        head_lbuf_slot_r[s] <= i_head_slot[s];
+        head_bank_r[s]      <= take_desc[s].bank;
+        head_code_r[s]      <= take_desc[s].code;
+        head_frame_r[s]     <= take_frame[s];
+        head_alloc_r[s]     <= take_alloc[s];
       end
     end
   end
 
-  assign o_head_pop = stage_take;
+  assign o_head_pop = head_take;
 
-  // CORE AND SLOT CANDIDATE
-  // The choice is registered, so a slot picked here is one cycle old when it
-  // is used. Decisions are at least three cycles apart, by which time the
-  // hold of the previous choice is already visible to the search.
-  logic [NUM_CORES-1:0][ SLOTS-1:0] held_r;
-  logic [NUM_CORES-1:0][ SLOTS-1:0] slot_open;
+  // CORE KEYS
+  // A core is a candidate while it is unparked, its load stage is free and no
+  // load of ours is on its way there. The key ranks a core with a free slot
+  // first, then by its next stop, then by its distance from the rotation
+  // point, so every key is distinct and the smallest key is the choice.
+  localparam int LEAVES = 1 << $clog2(NUM_CORES);
+  localparam int KEY_W = 1 + STOP_W + CORE_W;
+
+  logic [NUM_CORES-1:0]             held_r;  // decided, stage not yet taken
   logic [NUM_CORES-1:0]             core_open;
-  logic [NUM_CORES-1:0]             core_upper;
-  logic [NUM_CORES-1:0][SLOT_W-1:0] core_first_slot;
+  logic [NUM_CORES-1:0][CORE_W-1:0] core_order;
+  logic [NUM_CORES-1:0]             key_valid_r;
+  logic [NUM_CORES-1:0][ KEY_W-1:0] key_r;
   logic [   CORE_W-1:0]             rotate_r;
-  logic [   CORE_W-1:0]             pick_core;
-  logic                             cand_valid_r;
-  logic [   CORE_W-1:0]             cand_core_r;
-  logic [   SLOT_W-1:0]             cand_slot_r;
 
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      slot_open[c] = i_slot_free[c] & ~held_r[c];
-      core_open[c] = (|slot_open[c]) & ~i_core_park[c];
-      core_upper[c] = core_open[c] && (c >= int'(rotate_r));
-      core_first_slot[c] = '0;
-      for (int s = SLOTS - 1; s >= 0; s--) begin
-        if (slot_open[c][s]) begin
-          core_first_slot[c] = SLOT_W'(s);
-        end
+      core_open[c] = i_stage_free[c] & ~held_r[c] & ~i_core_park[c];
+      if (c >= int'(rotate_r)) begin
+        core_order[c] = CORE_W'(c - int'(rotate_r));
+      end else begin
+        core_order[c] = CORE_W'(c + NUM_CORES - int'(rotate_r));
       end
     end
+  end
 
-    pick_core = '0;
-    for (int c = NUM_CORES - 1; c >= 0; c--) begin
-      if (core_open[c]) begin
-        pick_core = CORE_W'(c);
-      end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      key_valid_r <= '0;
+    end else begin
+      key_valid_r <= core_open;
     end
-    if (|core_upper) begin
-      for (int c = NUM_CORES - 1; c >= 0; c--) begin
-        if (core_upper[c]) begin
-          pick_core = CORE_W'(c);
-        end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      key_r[c] <= {~|i_slot_free[c], i_next_stop[c], core_order[c]};
+    end
+  end
+
+  // CORE CHOICE
+  // A minimum tree over the registered keys, registered again, so the
+  // candidate is two cycles old at the decision. Decisions are three cycles
+  // apart, which lets the hold of the previous choice reach the keys, and the
+  // decision checks the candidate's stage, hold and park bit once more in its
+  // own cycle.
+  logic [2*LEAVES-1:0]             node_valid;
+  logic [2*LEAVES-1:0][ KEY_W-1:0] node_key;
+  logic [2*LEAVES-1:0][CORE_W-1:0] node_core;
+  logic                            cand_valid_r;
+  logic [  CORE_W-1:0]             cand_core_r;
+
+  always_comb begin
+    node_valid = '0;
+    node_key   = '0;
+    node_core  = '0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      node_valid[LEAVES+c] = key_valid_r[c];
+      node_key[LEAVES+c]   = key_r[c];
+      node_core[LEAVES+c]  = CORE_W'(c);
+    end
+    for (int n = LEAVES - 1; n >= 1; n--) begin
+      if (node_valid[2*n] && (!node_valid[2*n+1] || (node_key[2*n] < node_key[2*n+1]))) begin
+        node_valid[n] = 1'b1;
+        node_key[n]   = node_key[2*n];
+        node_core[n]  = node_core[2*n];
+      end else begin
+        node_valid[n] = node_valid[2*n+1];
+        node_key[n]   = node_key[2*n+1];
+        node_core[n]  = node_core[2*n+1];
       end
     end
   end
@@ -193,30 +226,25 @@ module btn_disp
     if (!i_rst_n) begin
       cand_valid_r <= 1'b0;
       cand_core_r  <= '0;
-      cand_slot_r  <= '0;
     end else begin
-      cand_valid_r <= |core_open;
-      cand_core_r  <= pick_core;
-      cand_slot_r  <= core_first_slot[pick_core];
+      cand_valid_r <= node_valid[1];
+      cand_core_r  <= node_core[1];
     end
   end
 
-  // Held slots stay out of the search until the core lowers o_slot_free,
-  // which also covers any pipeline registers on the load bus.
-  logic [NUM_CORES-1:0][SLOTS-1:0] slot_stream_r;
-
+  // LOADS ON THEIR WAY
+  // A core stays out of the choice from the decision until its o_stage_free
+  // falls, which also covers any pipeline registers on the load bus.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_r   <= '0;
       rotate_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CORES; c++) begin
-        for (int s = 0; s < SLOTS; s++) begin
-          if (decide && (cand_core_r == CORE_W'(c)) && (cand_slot_r == SLOT_W'(s))) begin
-            held_r[c][s] <= 1'b1;
-          end else if (!i_slot_free[c][s]) begin
-            held_r[c][s] <= 1'b0;
-          end
+        if (decide && (cand_core_r == CORE_W'(c))) begin
+          held_r[c] <= 1'b1;
+        end else if (!i_stage_free[c]) begin
+          held_r[c] <= 1'b0;
         end
       end
       if (decide) begin
@@ -225,51 +253,64 @@ module btn_disp
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (decide) begin
-      slot_stream_r[cand_core_r][cand_slot_r] <= pick_stream;
-    end
-  end
+  // CORE UNITS
+  // The load stage and the slots of a core are its units. A stream holds a
+  // unit from the decision until the core reports that its frame has left a
+  // slot. Units are counted per core first, so the sums over the cores stay
+  // short adder chains.
+  localparam int UNIT_W = $clog2(SLOTS + 3);
+  localparam int CORE_SIZE = SLOTS + 1;
 
-  // CORE SLOT COUNTS
-  // A slot counts for its stream from the decision until o_slot_free rises
-  // again after the unload.
-  // Slots are counted per core first, so the sums over the cores stay short
-  // adder chains.
-  localparam int PER_CORE_W = $clog2(SLOTS + 1);
-
-  logic [  NUM_CORES-1:0][      SLOTS-1:0]                 slot_held;
-  logic [  NUM_CORES-1:0][NUM_STREAMS-1:0][PER_CORE_W-1:0] per_core_used;
-  logic [  NUM_CORES-1:0][ PER_CORE_W-1:0]                 per_core_free;
-  logic [NUM_STREAMS-1:0][ CORE_CNT_W-1:0]                 core_used;
-  logic [ CORE_CNT_W-1:0]                                  core_free;
-  logic [ CORE_CNT_W-1:0]                                  core_unparked;
-  logic [NUM_STREAMS-1:0][ CORE_CNT_W-1:0]                 core_used_r;
-  logic [ CORE_CNT_W-1:0]                                  core_free_r;
-  logic [ CORE_CNT_W-1:0]                                  core_half_r;
+  logic [  NUM_CORES-1:0][NUM_STREAMS-1:0][UNIT_W-1:0] units_r;
+  logic [  NUM_CORES-1:0][     UNIT_W-1:0]             units_held;
+  logic [  NUM_CORES-1:0][     UNIT_W-1:0]             units_open;
+  logic [NUM_STREAMS-1:0][ CORE_CNT_W-1:0]             core_used;
+  logic [ CORE_CNT_W-1:0]                              core_free;
+  logic [ CORE_CNT_W-1:0]                              core_slots;
+  logic [NUM_STREAMS-1:0][ CORE_CNT_W-1:0]             core_used_r;
+  logic [ CORE_CNT_W-1:0]                              core_free_r;
+  logic [ CORE_CNT_W-1:0]                              core_half_r;
+  logic [  NUM_CORES-1:0][NUM_STREAMS-1:0]             unit_take;
+  logic [  NUM_CORES-1:0][NUM_STREAMS-1:0]             unit_give;
 
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      slot_held[c] = held_r[c] | ~i_slot_free[c];
-      per_core_used[c] = '0;
-      per_core_free[c] = '0;
-      for (int s = 0; s < SLOTS; s++) begin
-        per_core_used[c][slot_stream_r[c][s]] = per_core_used[c][slot_stream_r[c][s]]
-            + PER_CORE_W'(slot_held[c][s]);
-        per_core_free[c] = per_core_free[c] + PER_CORE_W'(slot_open[c][s]);
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        unit_take[c][s] = decide && (cand_core_r == CORE_W'(c)) && (pick_stream == 1'(s));
+        unit_give[c][s] = i_slot_release[c] && (i_slot_release_stream[c] == 1'(s));
       end
     end
+  end
 
-    core_used     = '0;
-    core_free     = '0;
-    core_unparked = '0;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      units_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        for (int s = 0; s < NUM_STREAMS; s++) begin
+          if (unit_take[c][s] && !unit_give[c][s]) begin
+            units_r[c][s] <= units_r[c][s] + 1'b1;
+          end else if (unit_give[c][s] && !unit_take[c][s] && (units_r[c][s] != '0)) begin
+            units_r[c][s] <= units_r[c][s] - 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    core_used  = '0;
+    core_free  = '0;
+    core_slots = '0;
     for (int c = 0; c < NUM_CORES; c++) begin
-      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-        core_used[stream] = core_used[stream] + CORE_CNT_W'(per_core_used[c][stream]);
+      units_held[c] = units_r[c][0] + units_r[c][1];
+      units_open[c] = (32'(units_held[c]) >= CORE_SIZE) ? '0 : UNIT_W'(CORE_SIZE) - units_held[c];
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        core_used[s] = core_used[s] + CORE_CNT_W'(units_r[c][s]);
       end
       if (!i_core_park[c]) begin
-        core_free     = core_free + CORE_CNT_W'(per_core_free[c]);
-        core_unparked = core_unparked + CORE_CNT_W'(SLOTS);
+        core_free  = core_free + CORE_CNT_W'(units_open[c]);
+        core_slots = core_slots + CORE_CNT_W'(SLOTS);
       end
     end
   end
@@ -282,7 +323,7 @@ module btn_disp
     end else begin
       core_used_r <= core_used;
       core_free_r <= core_free;
-      core_half_r <= core_unparked >> 1;
+      core_half_r <= core_slots >> 1;
     end
   end
 
@@ -299,7 +340,7 @@ module btn_disp
   logic [NUM_STREAMS-1:0]                 allow_core_r;
   logic [NUM_STREAMS-1:0]                 allow_rob_r;
 
-  assign waiting = stage_valid_r | head_ready;
+  assign waiting = head_valid_r | fifo_valid;
 
   always_comb begin
     rob_held_sum = ROB_FREE_W'(i_rob_held[0]) + ROB_FREE_W'(i_rob_held[1]);
@@ -337,20 +378,6 @@ module btn_disp
     end
   end
 
-  // A stream waits only for a core slot when its frame is staged, no
-  // unparked slot is open and the ROB would take it.
-  logic [NUM_STREAMS-1:0] core_wait_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      core_wait_r <= '0;
-    end else begin
-      core_wait_r <= stage_valid_r & allow_rob_r & {NUM_STREAMS{~cand_valid_r}};
-    end
-  end
-
-  assign o_core_wait = core_wait_r;
-
   // WEIGHTED ROUND ROBIN
   logic [NUM_STREAMS-1:0] eligible;
   logic                   slot_ok;
@@ -359,8 +386,9 @@ module btn_disp
   logic [   WEIGHT_W-1:0] taken_nxt;
   logic [            1:0] gap_r;
 
-  assign eligible = stage_valid_r & allow_core_r & allow_rob_r;
-  assign slot_ok = cand_valid_r & ~i_core_park[cand_core_r];
+  assign eligible = head_valid_r & allow_core_r & allow_rob_r;
+  assign slot_ok = cand_valid_r & i_stage_free[cand_core_r] & ~held_r[cand_core_r]
+      & ~i_core_park[cand_core_r];
   assign pick_stream = eligible[turn_r] ? turn_r : ~turn_r;
   assign decide = (gap_r == '0) & slot_ok & (|eligible);
 
@@ -393,13 +421,13 @@ module btn_disp
 
   // ISSUE
   // The decision is registered before it allocates the ROB entry and starts
-  // the reads, so park bits and ROB state never reach the ROB in one cycle.
+  // the reads, so park bits, stage flags and ROB state never reach the ROB in
+  // one cycle.
   logic                          issue_valid_r;
   logic        [LBUF_SLOT_W-1:0] issue_lbuf_slot_r;
   logic                          issue_bank_r;
   logic        [     CODE_W-1:0] issue_code_r;
   logic        [     CORE_W-1:0] issue_core_r;
-  logic        [     SLOT_W-1:0] issue_slot_r;
   core_frame_t                   issue_frame_r;
   rob_alloc_t                    issue_alloc_r;
 
@@ -413,13 +441,12 @@ module btn_disp
 
   always_ff @(posedge i_clk) begin
     if (decide) begin
-      issue_lbuf_slot_r <= stage_lbuf_slot_r[pick_stream];
-      issue_bank_r      <= stage_bank_r[pick_stream];
-      issue_code_r      <= stage_code_r[pick_stream];
+      issue_lbuf_slot_r <= head_lbuf_slot_r[pick_stream];
+      issue_bank_r      <= head_bank_r[pick_stream];
+      issue_code_r      <= head_code_r[pick_stream];
       issue_core_r      <= cand_core_r;
-      issue_slot_r      <= cand_slot_r;
-      issue_frame_r     <= stage_frame_r[pick_stream];
-      issue_alloc_r     <= stage_alloc_r[pick_stream];
+      issue_frame_r     <= head_frame_r[pick_stream];
+      issue_alloc_r     <= head_alloc_r[pick_stream];
     end
   end
 
@@ -433,7 +460,6 @@ module btn_disp
   logic                          rd_bank_r;
   logic        [     CODE_W-1:0] rd_code_r;
   logic        [     CORE_W-1:0] rd_core_r;
-  logic        [     SLOT_W-1:0] rd_slot_r;
   core_frame_t                   rd_frame_r;
 
   always_ff @(posedge i_clk) begin
@@ -457,7 +483,6 @@ module btn_disp
       rd_bank_r      <= issue_bank_r;
       rd_code_r      <= issue_code_r;
       rd_core_r      <= issue_core_r;
-      rd_slot_r      <= issue_slot_r;
       rd_frame_r     <= issue_frame_r;
       rd_frame_r.tag <= i_rob_alloc_tag;
     end
@@ -478,7 +503,6 @@ module btn_disp
   logic                     ret_valid_r;
   logic        [       1:0] ret_beat_r;
   logic        [CORE_W-1:0] ret_core_r;
-  logic        [SLOT_W-1:0] ret_slot_r;
   core_frame_t              ret_frame_r;
 
   always_ff @(posedge i_clk) begin
@@ -493,14 +517,12 @@ module btn_disp
     if (rd_valid_r) begin
       ret_beat_r  <= rd_beat_r;
       ret_core_r  <= rd_core_r;
-      ret_slot_r  <= rd_slot_r;
       ret_frame_r <= rd_frame_r;
     end
   end
 
   // LOAD BUS REGISTERS
   logic        [    NUM_CORES-1:0] load_valid_r;
-  logic        [       SLOT_W-1:0] load_slot_r;
   logic        [              1:0] load_beat_r;
   logic        [       LOAD_W-1:0] load_llr_r;
   row_t        [ROWS_PER_BEAT-1:0] load_rows_r;
@@ -518,7 +540,6 @@ module btn_disp
 
   always_ff @(posedge i_clk) begin
     if (ret_valid_r) begin
-      load_slot_r  <= ret_slot_r;
       load_beat_r  <= ret_beat_r;
       load_llr_r   <= i_lbuf_rd_data;
       load_rows_r  <= i_row_rd_rows;
@@ -527,18 +548,44 @@ module btn_disp
   end
 
   assign o_load_valid = load_valid_r;
-  assign o_load_slot  = load_slot_r;
-  assign o_load_beat  = load_beat_r;
-  assign o_load_llr   = load_llr_r;
-  assign o_load_rows  = load_rows_r;
+  assign o_load_beat = load_beat_r;
+  assign o_load_llr = load_llr_r;
+  assign o_load_rows = load_rows_r;
   assign o_load_frame = load_frame_r;
 
   // A core with a load on its way counts as busy for CORE_STS
+  assign o_core_loading = held_r;
+
+  // GOVERNOR WAIT
+  // A stream waits for the cores when its head frame would get a ROB entry,
+  // no load is on its way, and no unparked core that it may load has an empty
+  // stage or a free slot. A stream held back by the other stream's core
+  // reserve may load no core.
+  logic [  NUM_CORES-1:0] core_room;
+  logic                   load_moving;
+  logic [NUM_STREAMS-1:0] core_wait_r;
+
+  assign load_moving = decide | issue_valid_r | rd_valid_r | ret_valid_r | (|load_valid_r)
+      | (|held_r);
+
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      o_core_loading[c] = |held_r[c];
+      core_room[c] = ~i_core_park[c] & (i_stage_free[c] | (|i_slot_free[c]));
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      core_wait_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        core_wait_r[s] <= head_valid_r[s] && allow_rob_r[s] && !load_moving
+            && (!allow_core_r[s] || (core_room == '0));
+      end
+    end
+  end
+
+  assign o_core_wait = core_wait_r;
 
   // ASSERTIONS
   if ((1 << Z_SHIFT) != Z) begin : g_z_check
@@ -547,33 +594,36 @@ module btn_disp
 
 `ifndef SYNTHESIS
   logic                          load_any;
-  logic        [  NUM_CORES-1:0] load_slot_free;
-
   logic                          prev_read_r;
   logic        [            1:0] prev_pair_r;
   logic        [LBUF_SLOT_W-1:0] prev_slot_r;
   logic                          prev_load_any_r;
   logic        [  NUM_CORES-1:0] prev_valid_r;
   logic        [            1:0] prev_beat_r;
-  logic        [     SLOT_W-1:0] prev_load_slot_r;
   core_frame_t                   prev_frame_r;
+  logic        [  NUM_CORES-1:0] prev_stage_free_r;
+  logic        [NUM_STREAMS-1:0] prev_no_room_r;
+  logic        [  NUM_CORES-1:0] units_over;
 
   assign load_any = |o_load_valid;
 
   always_ff @(posedge i_clk) begin
-    prev_read_r      <= o_lbuf_rd_en;
-    prev_pair_r      <= o_lbuf_rd_pair;
-    prev_slot_r      <= o_lbuf_rd_slot;
-    prev_load_any_r  <= load_any;
-    prev_valid_r     <= o_load_valid;
-    prev_beat_r      <= o_load_beat;
-    prev_load_slot_r <= o_load_slot;
-    prev_frame_r     <= o_load_frame;
+    prev_read_r       <= o_lbuf_rd_en;
+    prev_pair_r       <= o_lbuf_rd_pair;
+    prev_slot_r       <= o_lbuf_rd_slot;
+    prev_load_any_r   <= load_any;
+    prev_valid_r      <= o_load_valid;
+    prev_beat_r       <= o_load_beat;
+    prev_frame_r      <= o_load_frame;
+    prev_stage_free_r <= i_stage_free;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      prev_no_room_r[s] <= !load_moving && (!allow_core_r[s] || (core_room == '0));
+    end
   end
 
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      load_slot_free[c] = i_slot_free[c][o_load_slot];
+      units_over[c] = 32'(units_held[c]) > CORE_SIZE;
     end
   end
 
@@ -584,18 +634,21 @@ module btn_disp
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream_checks
     a_head_stream :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage_take[s] |-> (i_head_desc[s].stream == 1'(s)));
+      head_take[s] |-> (i_head_desc[s].stream == 1'(s)));
     a_code_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_take[s] |-> take_cfg[s].valid);
-    a_stage_stream :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) head_take[s] |-> take_cfg[s].valid);
+    a_head_stream_kept :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage_valid_r[s] |-> (stage_frame_r[s].stream == 1'(s)));
+      head_valid_r[s] |-> (head_frame_r[s].stream == 1'(s)));
+    a_wait_no_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_core_wait[s] |-> prev_no_room_r[s] && (BUILD == BUILD_RX2 || s == 0));
   end
   a_alloc_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rob_alloc |-> i_rob_alloc_ready);
-  a_decide_slot_free :
+  a_decide_stage_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    decide |-> i_slot_free[cand_core_r][cand_slot_r] && !held_r[cand_core_r][cand_slot_r]);
+    decide |-> i_stage_free[cand_core_r] && !held_r[cand_core_r]);
   a_decide_unparked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decide |-> !i_core_park[cand_core_r]);
   a_decide_spacing :
@@ -608,9 +661,8 @@ module btn_disp
   a_issue_read_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue_valid_r |-> !rd_valid_r || (rd_beat_r == LAST_BEAT));
-  a_core_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(core_used[0]) + 32'(core_used[1]) <= CORE_SLOTS);
+  a_core_units :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) units_over == '0);
   a_read_sequence :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     prev_read_r && (prev_pair_r != LAST_BEAT) |->
@@ -627,13 +679,13 @@ module btn_disp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     prev_load_any_r && (prev_beat_r != LAST_BEAT) |->
       (o_load_valid == prev_valid_r) && (o_load_beat == prev_beat_r + 2'd1) &&
-      (o_load_slot == prev_load_slot_r) && (o_load_frame == prev_frame_r));
+      (o_load_frame == prev_frame_r));
   a_load_first_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load_any && !prev_load_any_r |-> (o_load_beat == 2'd0));
-  a_load_to_free_slot :
+  a_load_to_free_stage :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load_any && (o_load_beat == 2'd0) |-> ((o_load_valid & ~load_slot_free) == '0));
+    load_any && (o_load_beat == 2'd0) |-> ((o_load_valid & ~(held_r & prev_stage_free_r)) == '0));
 `endif
 
 endmodule

@@ -66,7 +66,6 @@ module btn_top
   localparam int LBUF_SLOT_W = $clog2(LBUF_SLOTS);
   localparam int LBUF_OCC_W = $clog2(LBUF_SLOTS + 1);
   localparam int ROB_OCC_W = $clog2(ROB_DEPTH + 1);
-  localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int WORD_W = COLS_PER_WORD * Z * LLR_W;
   localparam int LOAD_LLR_W = COLS_PER_BEAT * Z * LLR_W;
   localparam int UNLOAD_W = COLS_PER_BEAT * Z;
@@ -144,18 +143,21 @@ module btn_top
 
   // LOAD BUS, at the dispatcher and at the cores
   logic         [    NUM_CORES-1:0]                  disp_load_valid;
-  logic         [       SLOT_W-1:0]                  disp_load_slot;
   logic         [              1:0]                  disp_load_beat;
   logic         [   LOAD_LLR_W-1:0]                  disp_load_llr;
   row_t         [ROWS_PER_BEAT-1:0]                  disp_load_rows;
   core_frame_t                                       disp_load_frame;
   logic         [    NUM_CORES-1:0]                  load_valid;
-  logic         [       SLOT_W-1:0]                  load_slot;
   logic         [              1:0]                  load_beat;
   logic         [   LOAD_LLR_W-1:0]                  load_llr;
   row_t         [ROWS_PER_BEAT-1:0]                  load_rows;
   core_frame_t                                       load_frame;
+  logic         [    NUM_CORES-1:0]                  stage_free;
   logic         [    NUM_CORES-1:0][      SLOTS-1:0] slot_free;
+  logic         [    NUM_CORES-1:0]                  core_idle;
+  logic         [    NUM_CORES-1:0]                  slot_release;
+  logic         [    NUM_CORES-1:0]                  slot_release_stream;
+  logic         [    NUM_CORES-1:0][     STOP_W-1:0] next_stop;
 
   // UNLOAD BUS, at the cores and at the ROB
   logic         [    NUM_CORES-1:0]                  core_done;
@@ -496,9 +498,12 @@ module btn_top
       .i_cfg(disp_cfg),
       .o_core_wait(core_wait),
       .i_core_park(core_park),
+      .i_stage_free(stage_free),
       .i_slot_free(slot_free),
+      .i_slot_release(slot_release),
+      .i_slot_release_stream(slot_release_stream),
+      .i_next_stop(next_stop),
       .o_load_valid(disp_load_valid),
-      .o_load_slot(disp_load_slot),
       .o_load_beat(disp_load_beat),
       .o_load_llr(disp_load_llr),
       .o_load_rows(disp_load_rows),
@@ -509,14 +514,12 @@ module btn_top
   // LOAD BUS STAGES
   if (LOAD_STAGES == 0) begin : g_load_direct
     assign load_valid = disp_load_valid;
-    assign load_slot  = disp_load_slot;
     assign load_beat  = disp_load_beat;
     assign load_llr   = disp_load_llr;
     assign load_rows  = disp_load_rows;
     assign load_frame = disp_load_frame;
   end else begin : g_load_pipe
     logic        [    NUM_CORES-1:0] valid_r[LOAD_STAGES];
-    logic        [       SLOT_W-1:0] slot_r [LOAD_STAGES];
     logic        [              1:0] beat_r [LOAD_STAGES];
     logic        [   LOAD_LLR_W-1:0] llr_r  [LOAD_STAGES];
     row_t        [ROWS_PER_BEAT-1:0] rows_r [LOAD_STAGES];
@@ -537,7 +540,6 @@ module btn_top
 
     always_ff @(posedge i_clk) begin
       if (|disp_load_valid) begin
-        slot_r[0]  <= disp_load_slot;
         beat_r[0]  <= disp_load_beat;
         llr_r[0]   <= disp_load_llr;
         rows_r[0]  <= disp_load_rows;
@@ -545,7 +547,6 @@ module btn_top
       end
       for (int stage = 1; stage < LOAD_STAGES; stage++) begin
         if (|valid_r[stage-1]) begin
-          slot_r[stage]  <= slot_r[stage-1];
           beat_r[stage]  <= beat_r[stage-1];
           llr_r[stage]   <= llr_r[stage-1];
           rows_r[stage]  <= rows_r[stage-1];
@@ -555,7 +556,6 @@ module btn_top
     end
 
     assign load_valid = valid_r[LOAD_STAGES-1];
-    assign load_slot  = slot_r[LOAD_STAGES-1];
     assign load_beat  = beat_r[LOAD_STAGES-1];
     assign load_llr   = llr_r[LOAD_STAGES-1];
     assign load_rows  = rows_r[LOAD_STAGES-1];
@@ -571,12 +571,16 @@ module btn_top
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
         .i_load_valid(load_valid[core]),
-        .i_load_slot(load_slot),
         .i_load_beat(load_beat),
         .i_load_llr(load_llr),
         .i_load_rows(load_rows),
         .i_load_frame(load_frame),
+        .o_stage_free(stage_free[core]),
         .o_slot_free(slot_free[core]),
+        .o_idle(core_idle[core]),
+        .o_slot_release(slot_release[core]),
+        .o_slot_release_stream(slot_release_stream[core]),
+        .o_next_stop(next_stop[core]),
         .i_limit(iter_limit),
         .o_done(core_done[core]),
         .i_unload_start(unload_start[core]),
@@ -586,14 +590,13 @@ module btn_top
         .o_unload_status(core_unload_status[core])
     );
 
-    assign core_busy[core] = ~&slot_free[core] || core_loading[core];
+    // A core reads parked only when it is idle with no load on its way.
+    assign core_busy[core] = ~core_idle[core] || core_loading[core];
   end
 
   // UNLOAD BUS STAGES
-  // The ROB checks that beats follow its start pulse within four cycles, and
-  // it starts one unload per start-to-beat latency plus one. The core takes
-  // three cycles, so a stage here leaves no unload headroom over the arrival
-  // rate and backlogs after a stall drain slowly. It stays at 0 by default.
+  // Each stage adds one cycle to the start-to-beat latency that the ROB
+  // schedules its result RAM writes by.
   if (UNLOAD_STAGES == 0) begin : g_unload_direct
     assign unload_valid  = core_unload_valid;
     assign unload_beat   = core_unload_beat;
@@ -646,7 +649,8 @@ module btn_top
       .Z(Z),
       .BUILD(BUILD),
       .NUM_CORES(NUM_CORES),
-      .DEPTH(ROB_DEPTH)
+      .DEPTH(ROB_DEPTH),
+      .LATENCY(UNLOAD_LATENCY + UNLOAD_STAGES)
   ) u_rob (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -736,28 +740,25 @@ module btn_top
   end
 
   // ASSERTIONS
-  if (UNLOAD_STAGES > 1) begin : g_unload_stages_check
-    $error("UNLOAD_STAGES must be 0 or 1");
-  end
-
 `ifndef SYNTHESIS
-  logic [NUM_CORES-1:0] load_slot_free;
+  logic [                    NUM_CORES-1:0] prev_stage_free_r;
   logic [COLS_PER_BEAT*Z*9/8+TUSER_OUT_W:0] out_beat;
 
   assign out_beat = {o_out_tdata, o_out_tkeep, o_out_tlast, o_out_tuser};
 
-  always_comb begin
-    for (int core = 0; core < NUM_CORES; core++) begin
-      load_slot_free[core] = slot_free[core][load_slot];
-    end
+  always_ff @(posedge i_clk) begin
+    prev_stage_free_r <= stage_free;
   end
 
   a_load_one_core :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(load_valid));
 
-  a_load_free_slot :
+  a_load_free_stage :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (|load_valid) && (load_beat == 2'd0) |-> |(load_valid & load_slot_free));
+      (|load_valid) && (load_beat == 2'd0) |-> (load_valid & ~prev_stage_free_r) == '0);
+
+  a_stage_full_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (~stage_free & core_idle) == '0);
 
   a_unload_one_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(unload_start));

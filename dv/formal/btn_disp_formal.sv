@@ -1,4 +1,4 @@
-// Dispatcher between free arrival FIFO heads, a free ROB and free cores, for the order and bank proofs.
+// Dispatcher between free arrival FIFO heads, a free ROB and free cores, for the order, bank and stage proofs.
 module btn_disp_formal
   import btn_pkg::*;
 #(
@@ -27,7 +27,11 @@ module btn_disp_formal
     input logic      [NUM_STREAMS-1:0][ROB_OCC_W-1:0] i_rob_held,
     input disp_cfg_t                                  i_cfg,
     input logic      [  NUM_CORES-1:0]                i_core_park,
-    input logic      [  NUM_CORES-1:0][    SLOTS-1:0] i_slot_free
+    input logic      [  NUM_CORES-1:0]                i_stage_free,
+    input logic      [  NUM_CORES-1:0][    SLOTS-1:0] i_slot_free,
+    input logic      [  NUM_CORES-1:0]                i_slot_release,
+    input logic      [  NUM_CORES-1:0]                i_slot_release_stream,
+    input logic      [  NUM_CORES-1:0][   STOP_W-1:0] i_next_stop
 );
 
   localparam int SEQ_W = ENTRY_W;
@@ -92,14 +96,15 @@ module btn_disp_formal
   end
 
   // DEVICE UNDER PROOF
-  logic                        rob_alloc;
-  rob_alloc_t                  rob_alloc_info;
-  logic                        row_rd_en;
-  logic                        row_rd_bank;
-  logic        [   CODE_W-1:0] row_rd_code;
-  logic        [NUM_CORES-1:0] load_valid;
-  logic        [          1:0] load_beat;
-  core_frame_t                 load_frame;
+  logic                          rob_alloc;
+  rob_alloc_t                    rob_alloc_info;
+  logic                          row_rd_en;
+  logic                          row_rd_bank;
+  logic        [     CODE_W-1:0] row_rd_code;
+  logic        [  NUM_CORES-1:0] load_valid;
+  logic        [            1:0] load_beat;
+  core_frame_t                   load_frame;
+  logic        [NUM_STREAMS-1:0] core_wait;
 
   btn_disp #(
       .Z(Z),
@@ -133,11 +138,14 @@ module btn_disp_formal
       .o_rob_alloc_info(rob_alloc_info),
       .i_rob_held(i_rob_held),
       .i_cfg(i_cfg),
-      .o_core_wait(),
+      .o_core_wait(core_wait),
       .i_core_park(i_core_park),
+      .i_stage_free(i_stage_free),
       .i_slot_free(i_slot_free),
+      .i_slot_release(i_slot_release),
+      .i_slot_release_stream(i_slot_release_stream),
+      .i_next_stop(i_next_stop),
       .o_load_valid(load_valid),
-      .o_load_slot(),
       .o_load_beat(load_beat),
       .o_load_llr(),
       .o_load_rows(),
@@ -161,6 +169,78 @@ module btn_disp_formal
   always_comb begin
     if (i_rst_n && rob_ready_r) begin
       assume (i_rob_alloc_ready);
+    end
+  end
+
+  // LOAD STAGES
+  // A core's stage flag falls in the cycle of a first load beat or the cycle
+  // after, and never otherwise. It may rise at any time.
+  logic [NUM_CORES-1:0] first_beat;
+  logic [NUM_CORES-1:0] first_beat_r;
+  logic [NUM_CORES-1:0] stage_free_r;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      first_beat[c] = load_valid[c] && (load_beat == 2'd0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_beat_r <= '0;
+      stage_free_r <= '0;
+    end else begin
+      first_beat_r <= first_beat;
+      stage_free_r <= i_stage_free;
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (first_beat_r[c]) begin
+          assume (!i_stage_free[c]);
+        end
+        if (stage_free_r[c] && !i_stage_free[c]) begin
+          assume (first_beat[c] || first_beat_r[c]);
+        end
+      end
+    end
+  end
+
+  // LOADS IN FLIGHT
+  // A load is in flight to its core from the decision to the cycle after its
+  // first beat.
+  logic                   decide;
+  logic [  NUM_CORES-1:0] flight_r;
+  logic [NUM_STREAMS-1:0] no_room_r;
+  logic                   load_any_r;
+
+  assign decide = u_disp.decide;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flight_r   <= '0;
+      no_room_r  <= '0;
+      load_any_r <= 1'b0;
+    end else begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (decide && (32'(u_disp.cand_core_r) == c)) begin
+          flight_r[c] <= 1'b1;
+        end else if (first_beat_r[c]) begin
+          flight_r[c] <= 1'b0;
+        end
+      end
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        no_room_r[s] <= 1'b1;
+        for (int c = 0; c < NUM_CORES; c++) begin
+          if (!i_core_park[c] && (i_stage_free[c] || (i_slot_free[c] != '0))
+              && u_disp.allow_core_r[s]) begin
+            no_room_r[s] <= 1'b0;
+          end
+        end
+      end
+      load_any_r <= decide || (flight_r != '0) || (load_valid != '0);
     end
   end
 
@@ -219,6 +299,29 @@ module btn_disp_formal
         assert (seq_pop_r[s] - seq_alloc_r[s] == SEQ_W'(staged_r[s]));
       end
 
+      // a decision goes to an unparked core with a free stage and no load in flight
+      if (decide) begin
+        assert (!i_core_park[u_disp.cand_core_r]);
+        assert (i_stage_free[u_disp.cand_core_r]);
+        assert (!flight_r[u_disp.cand_core_r]);
+      end
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (first_beat[c]) begin
+          assert (stage_free_r[c]);
+          assert (flight_r[c]);
+        end
+      end
+
+      // the governor wait only with a staged frame, no load on its way and no
+      // room in any unparked core that the stream may load
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (core_wait[s]) begin
+          assert (staged_r[s]);
+          assert (no_room_r[s]);
+          assert (!load_any_r);
+        end
+      end
+
       // row reads of the frame's own bank and code in the three cycles after the decision
       assert (row_rd_en == |decided_r[2:0]);
       for (int k = 0; k < 3; k++) begin
@@ -246,6 +349,8 @@ module btn_disp_formal
       cover (rob_alloc && (alloc_stream == 1'b1));
       cover (rob_alloc && (seq_alloc_r[0] == SEQ_W'(2)));
       cover (decided_r[TRACK-1]);
+      cover (core_wait[0]);
+      cover (decide && (32'(u_disp.cand_core_r) == NUM_CORES - 1) && (i_slot_free[NUM_CORES-1] == '0));
     end
   end
 `endif

@@ -9,7 +9,7 @@ lbuf
 [options]
 mode cover
 rob: depth 24
-disp: depth 12
+disp: depth 16
 ctab: depth 12
 core: depth 40
 stat: depth 12
