@@ -1,6 +1,8 @@
 bind btn_top btn_top_sva #(
     .NUM_PORTS(NUM_PORTS),
-    .NUM_CORES(NUM_CORES)
+    .NUM_CORES(NUM_CORES),
+    .SLOTS(SLOTS),
+    .LATENCY(UNLOAD_LATENCY + UNLOAD_STAGES)
 ) u_top_sva (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -12,6 +14,13 @@ bind btn_top btn_top_sva #(
     .i_rob_alloc_tag(rob_alloc_tag),
     .i_row_rd_en(row_rd_en),
     .i_row_rd_bank(row_rd_bank),
+    .i_core_park(core_park),
+    .i_stage_free(stage_free),
+    .i_slot_free(slot_free),
+    .i_core_wait(core_wait),
+    .i_load_valid(load_valid),
+    .i_load_beat(load_beat),
+    .i_unload_start(unload_start),
     .i_unload_valid(unload_valid),
     .i_unload_beat(unload_beat),
     .i_unload_status(unload_status),

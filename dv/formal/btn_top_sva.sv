@@ -1,9 +1,11 @@
-// Frame order, bank and release checks of the top level, bound in for simulation.
+// Frame order, bank, release, load stage and unload checks of the top level, bound in for simulation.
 module btn_top_sva
   import btn_pkg::*;
 #(
     parameter int NUM_PORTS = 1,
-    parameter int NUM_CORES = 8
+    parameter int NUM_CORES = 8,
+    parameter int SLOTS = 4,
+    parameter int LATENCY = UNLOAD_LATENCY  // unload start to first beat at the ROB
 ) (
     input logic                                             i_clk,
     input logic                                             i_rst_n,
@@ -15,6 +17,13 @@ module btn_top_sva
     input logic           [      TAG_W-1:0]                 i_rob_alloc_tag,
     input logic                                             i_row_rd_en,
     input logic                                             i_row_rd_bank,
+    input logic           [  NUM_CORES-1:0]                 i_core_park,
+    input logic           [  NUM_CORES-1:0]                 i_stage_free,
+    input logic           [  NUM_CORES-1:0][     SLOTS-1:0] i_slot_free,
+    input logic           [NUM_STREAMS-1:0]                 i_core_wait,
+    input logic           [  NUM_CORES-1:0]                 i_load_valid,
+    input logic           [            1:0]                 i_load_beat,
+    input logic           [  NUM_CORES-1:0]                 i_unload_start,
     input logic           [  NUM_CORES-1:0]                 i_unload_valid,
     input logic           [  NUM_CORES-1:0][           1:0] i_unload_beat,
     input core_status_t   [  NUM_CORES-1:0]                 i_unload_status,
@@ -102,7 +111,73 @@ module btn_top_sva
     release_bank_r <= tag_bank_r[complete_tag];
   end
 
+  // LOAD STAGES
+  // A core's stage counts as loaded from its first beat until its stage flag
+  // falls.
+  logic [NUM_CORES-1:0] first_beat;
+  logic [NUM_CORES-1:0] loaded_r;
+  logic [NUM_CORES-1:0] prev_stage_free_r;
+  logic                 prev_no_room_r;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      first_beat[c] = i_load_valid[c] && (i_load_beat == 2'd0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loaded_r <= '0;
+    end else begin
+      loaded_r <= (loaded_r | first_beat) & i_stage_free;
+    end
+    prev_stage_free_r <= i_stage_free;
+    prev_no_room_r    <= 1'b1;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!i_core_park[c] && (i_stage_free[c] || (i_slot_free[c] != '0))) begin
+        prev_no_room_r <= 1'b0;
+      end
+    end
+  end
+
+  // UNLOAD SCHEDULE
+  logic [LATENCY+UNLOAD_BEATS-1:0][NUM_CORES-1:0] start_age_r;
+  logic [   UNLOAD_BEATS-1:0][NUM_CORES-1:0] beat_at;
+  logic [   UNLOAD_BEATS-1:0][NUM_CORES-1:0] beat_due;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_age_r <= '0;
+    end else begin
+      start_age_r <= {start_age_r[LATENCY+UNLOAD_BEATS-2:0], i_unload_start};
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < UNLOAD_BEATS; b++) begin
+      beat_due[b] = start_age_r[LATENCY+b-1];
+      for (int c = 0; c < NUM_CORES; c++) begin
+        beat_at[b][c] = i_unload_valid[c] && (i_unload_beat[c] == 2'(b));
+      end
+    end
+  end
+
   // ASSERTIONS
+  a_load_free_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (first_beat & ~(prev_stage_free_r & ~loaded_r)) == '0);
+
+  // Only TRX, where no reserve holds a core back, is checked from the ports.
+  a_wait_no_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (NUM_PORTS == 1) && i_core_wait[0] |-> prev_no_room_r);
+
+  a_one_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_unload_start));
+
+  a_beats_on_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_at == beat_due);
+
   a_alloc_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rob_alloc |-> (alloc_ptr_r[alloc_stream] != accept_ptr_r[alloc_stream])
