@@ -99,7 +99,8 @@ export CORE_BUILD := $(abspath $(BUILD_DIR))/coretb
 export TOPTB_BUILD := $(abspath $(BUILD_DIR))/toptb
 export STAT_BUILD := $(abspath $(BUILD_DIR))/stat
 export ENC_BUILD := $(abspath $(BUILD_DIR))/enctb
-SUITE_FILES := dv/core/core.mk dv/enc/enc.mk dv/stat/stat.mk dv/top/top.mk
+export DISP_BUILD := $(abspath $(BUILD_DIR))/disptb
+SUITE_FILES := dv/core/core.mk dv/enc/enc.mk dv/stat/stat.mk dv/top/top.mk dv/disp/disp.mk
 
 # The Z = 16 builds of the unit and top-level testbenches and the statistics
 # benches are built with coverage, and each run leaves its own data file. The
@@ -115,7 +116,7 @@ include $(wildcard $(SUITE_FILES))
 MISSING_SUITES := $(filter-out $(wildcard $(SUITE_FILES)),$(SUITE_FILES))
 TEST_SUITES := $(if $(wildcard dv/top/top.mk),toptb-test) \
   $(if $(wildcard dv/enc/enc.mk),enc-test) $(if $(wildcard dv/core/core.mk),core-test) \
-  $(if $(wildcard dv/stat/stat.mk),stat-test) model-test
+  $(if $(wildcard dv/stat/stat.mk),stat-test) $(if $(wildcard dv/disp/disp.mk),disp-test) model-test
 
 test: $(TEST_SUITES)
 ifneq ($(MISSING_SUITES),)
