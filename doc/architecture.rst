@@ -31,12 +31,12 @@ btn_ing     One per LLR port: header lookup, length checks, saturation,
 btn_lbuf    16 frame slots in two 1R1W banks by word parity, slot allocation,
             per-stream arrival FIFOs and occupancy
 btn_disp    Picks the next frame by weighted round robin with per-stream
-            reserves, a core slot and a ROB entry, and streams the frame and
-            its rows over the load bus
+            reserves, a core load stage and a ROB entry, and streams the
+            frame and its rows over the load bus
 btn_gov     Per-stream iteration limit from the stream's buffer occupancy
 btn_core    Layered offset min-sum with four interleaved frame slots
 btn_cnu     Z check nodes of up to 32 inputs, two pipeline stages
-btn_rob     Completion arbiter, result storage, in-order delivery per stream,
+btn_rob     Unload starts, result storage, in-order delivery per stream,
             bank reference release, egress packing
 btn_stat    Counters per stream and MCS entry in two-bank RAMs, the counter
             snapshot and the windowed mean iteration count
@@ -132,74 +132,117 @@ directly.
 Load bus
 ~~~~~~~~
 
-A frame for slot s of core c arrives as beats 0, 1 and 2 in three consecutive
-cycles with ``o_load_valid[c]`` high. Beat b carries columns 16b to 16b + 15,
+A frame for the load stage of core c arrives as beats 0, 1 and 2 in three
+consecutive cycles with ``o_load_valid[c]`` high. Beat b carries columns 16b to 16b + 15,
 the LLR of bit i of column c at LLR index (c - 16b)Z + i, and rows 4b to
 4b + 3. Beat 2 uses only the low 8Z LLRs and rows 8 and 9. The frame settings
 (``core_frame_t``) hold on all three beats. Shifts of absent blocks, rows at
 or above the row count and layer-order entries at or above the row count are
-don't-care. Every slot is free in the first cycle after reset.
+don't-care. Every stage and slot is free in the first cycle after reset.
 
-A core's ``o_slot_free[s]`` falls in the cycle after beat 0 for s and rises in
-the cycle after the slot's last unload beat, so the dispatcher keeps its own
-record of slots it has just loaded. It reports ``o_core_loading[c]`` while a
-load it has decided for core c has not yet shown in ``o_slot_free``, and the
-top counts such a core as busy in CORE_STS.
+The core picks the slot when the staged frame moves in, so the bus carries
+no slot number. The core reports the following, and the dispatcher reads
+nothing else of it:
+
+==========================  ================================================
+Output                      Meaning
+==========================  ================================================
+``o_stage_free``            Load stage empty. It falls at the latest in the
+                            cycle after beat 0 and stays low until the frame
+                            has moved into a slot.
+``o_slot_free[s]``          Slot s holds no frame
+``o_idle``                  Stages and slots empty, no unload running
+``o_slot_release``          A frame left a slot for the result stage (one
+                            cycle), with its stream on
+                            ``o_slot_release_stream``
+``o_next_stop``             Registered minimum over the running slots of 4M
+                            times the cap less the cycles run, saturating, 0
+                            when a slot is free or done
+==========================  ================================================
+
+A load may start only when ``o_stage_free`` was high in the previous cycle
+and no other load to that core is on its way. The dispatcher keeps core c out
+of its choice from the decision until ``o_stage_free[c]`` falls, which covers
+any registers on the bus, and reports that hold as ``o_core_loading[c]``. The
+top counts a core as busy in CORE_STS while it is not ``o_idle`` or has a
+load on its way, and it shows a parked core as parked only when it is not
+busy.
 
 Unload bus
 ~~~~~~~~~~
 
-A core raises ``o_done`` while a finished slot waits. The ROB pulses
-``i_unload_start`` for one cycle, and the core picks a finished slot and drives
-three beats in consecutive cycles, beat b carrying the hard decisions of
-columns 16b to 16b + 15 in the layout of the load bus. The status
-(``core_status_t``) is valid on beat 2. There is no backpressure. The ROB
-starts the same core again only after its last beat.
+A core raises ``o_done`` while its result stage holds a frame whose unload
+has not started, and lowers it in the cycle after ``i_unload_start``. The ROB
+pulses ``i_unload_start`` for one cycle, and the core drives three beats in
+consecutive cycles, the first exactly UNLOAD_LATENCY (3) cycles after the
+start. Beat b carries the hard decisions of columns 16b to 16b + 15 in the
+layout of the load bus. The status (``core_status_t``) is valid on beat 2.
+There is no backpressure. Each register stage on the bus (UNLOAD_STAGES in
+``btn_top``) adds a cycle to the latency that the ROB expects.
 
-The core built here sends its first beat three cycles after the start and
-unloads its lowest-numbered finished slot. The flipped-bit count is valid on
-beat 2 only, because its sum finishes one cycle after the last read. The
-other status fields hold on all three beats.
+The ROB starts at most one unload a cycle, round robin over the cores with
+``o_done``, and starts the same core again only after its last beat. Beat b
+of a start in cycle t therefore arrives in cycle t + UNLOAD_LATENCY + b, and
+two starts never put beats on the same result RAM in one cycle, so the beats
+of successive unloads follow back to back. The ROB writes each beat to the
+result buffer taken at its start, which it keeps in a shift register indexed
+by the start's age. Every start takes a buffer in its own cycle, and a buffer
+is always free for a done core because every frame in a core holds an entry.
 
 Dispatch
 --------
 
-The oldest buffered frame of each stream waits in a stage register of its
+The oldest buffered frame of each stream waits in a head register of its
 own, with its load-bus settings and its ROB allocation word already looked
-up. A dispatch decision is taken only from registers:
+up. A dispatch decision is taken from registers, and from the park bit and
+stage flag of the candidate core, which it checks once more:
 
-- the staged frames
-- a core slot candidate, found one cycle earlier by the search from the core
-  after the last one loaded
-- per-stream flags saying that the reserves allow a core slot and a ROB entry,
-  also one cycle old
+- the head frames
+- a core candidate, chosen two cycles earlier as described below
+- per-stream flags saying that the reserves allow a core unit and a ROB
+  entry, one cycle old
+
+The core choice runs in two registered steps. First every core gets a key,
+registered: a core is a candidate when it is unparked, its stage is free and
+no load is on its way to it, and its key is, from the most significant field,
+a bit that is 0 when a slot is free, ``o_next_stop``, and the core's distance
+from the rotation point (the core after the previous choice). Then a
+three-level tree of comparators takes the smallest key among the candidates,
+registered again. Every key is distinct, so ties in the next stop go to the
+first core at or after the rotation point. The 13-bit comparisons and the
+masks were split over two cycles to keep each one well inside the 2.5 ns
+clock. The split was chosen from the structure, since no synthesis of
+``btn_disp`` was run for this change.
 
 The decision is registered before it allocates the ROB entry and starts the
 reads, so the park bits and the ROB's ready never reach the ROB in the same
 cycle. Decisions are at least three cycles apart, which is the rate of the
-load bus, and this spacing lets the candidate and the flags lag by a cycle
-without a slot or an entry being given out twice.
+load bus. A decision's hold on its core reaches the keys one cycle later and
+the candidate two cycles later, in time for the next decision, so a stage or
+an entry is never given out twice.
 
 =========  ================================================================
 Cycle      Step
 =========  ================================================================
-t          Decision: stream, core and slot
+t          Decision: stream and core
 t + 1      ROB allocation and tag
 t + 2      First buffer and row read (reads in t + 2 to t + 4)
 t + 4      First load beat at the dispatcher (beats in t + 4 to t + 6)
 =========  ================================================================
 
-The dispatcher records the stream of a core slot at the decision. The slot
-counts for that stream from then until ``o_slot_free`` rises after its unload.
-Each cycle the slots held per stream, the open slots of unparked cores and
-half of the unparked slots are counted into registers.
+A stream holds a core unit from the decision until the core reports with
+``o_slot_release`` that the frame has left its slot. The dispatcher counts
+the units held per core and stream, saturating at zero, and each cycle it
+registers the units held per stream, the free units of unparked cores
+(SLOTS + 1 per core less the units held there) and half of the unparked
+slots.
 
 Weighted round robin
 ~~~~~~~~~~~~~~~~~~~~
 
 We keep the stream whose turn it is and the frames it has taken in the turn.
-A stream is eligible when its frame is staged and both reserve flags allow
-it. The dispatcher takes the stream of the turn when it is eligible and the
+A stream is eligible when its head register holds a frame and both
+reserve flags allow it. The dispatcher takes the stream of the turn when it is eligible and the
 other stream otherwise. A dispatch of the other stream ends the turn and
 counts as the first frame of the other stream's turn. The turn passes once
 the count reaches the stream's weight. In TRX only stream 0 is ever
@@ -216,17 +259,18 @@ Resource        Free units            Held by a stream     Stream waiting
 ==============  ====================  ===================  =====================
 Buffer slots    free slots            slots (LBUF_OCC)     port offers a first
                                                            beat
-Core slots      open slots of         decision to slot     frame staged or
-                unparked cores        free                 buffered
-ROB entries     ROB_DEPTH minus       allocation to free   frame staged or
-                entries held                               buffered
+Core units      free units of         decision to slot     frame in a head
+                unparked cores        release              register or buffered
+ROB entries     ROB_DEPTH minus       allocation to free   frame in a head
+                entries held                               register or buffered
 ==============  ====================  ===================  =====================
 
 The buffer reserve gates the lbuf's slot offer to a port. Its flag is
 registered from the occupancy after the cycle's takes and releases, so it is
-exact in the next cycle. The core-slot reserve counts at most half of the
+exact in the next cycle. The core reserve counts at most half of the
 unparked slots, and with that cap both streams can be blocked only when no
-slot is free.
+unit is free. With one stream (TRX) the core rule reduces to loading any
+empty stage.
 
 Iteration governor
 ------------------
@@ -240,11 +284,14 @@ registered from the flags' next state, so an occupancy change shows at
 ``o_limit`` one cycle later. Every core reads the limit of the slot's stream
 in the P4 cycle of an iteration's last layer.
 
-``o_core_wait`` is registered in the dispatcher. It is set while the stream's
-frame is staged, no slot of an unparked core is open and the stream's ROB
-flag is set. Waiting for the load bus, the other stream's turn or reserve, or
-a ROB entry therefore never lowers the limit. When every core is parked,
-frames do wait for a core slot, so the limit falls once the buffer fills.
+``o_core_wait`` is registered in the dispatcher. It is set while the
+stream's head register holds a frame, the stream's ROB flag is set, no load
+is on its way (decided, in the read or on the bus, or not yet seen by its
+core), and no unparked core that the stream may load has an empty stage or a
+free slot. A stream held back by the other stream's core reserve may load no
+core. Waiting for the load bus, the other stream's turn or a ROB entry
+therefore never lowers the limit. When every core is parked, frames do wait
+for the cores, so the limit falls once the buffer fills.
 
 Core pipeline
 -------------
@@ -566,7 +613,8 @@ Reorder buffer
 
 The ROB allocates an entry at dispatch and links it into its stream's list in
 dispatch order. A core's result is written into a result buffer taken at
-unload start, and the entry is marked done with its last beat. The list head
+unload start, and the entry is marked done with its last beat. Unloads never
+wait on this order, because the entry was allocated at dispatch. The list head
 of each stream is the stream's next frame, and it can leave once it is done.
 
 Delivery reads one frame at a time, one beat a cycle, into a two-word egress

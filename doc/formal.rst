@@ -61,8 +61,8 @@ lost or duplicated.
   numbers them per stream in the entry field, which the ROB copies to TUSER.
   Every egress beat must carry the oldest number of its stream that has not
   left, and a frame must be outstanding. Abstract cores return each pending
-  entry once, in any order, with three unload beats from the third cycle
-  after the start. The delivery choice is followed through its put-back: a
+  entry once, in any order, with three unload beats from exactly the third
+  cycle after the start. The delivery choice is followed through its put-back: a
   chosen frame whose first beat has not been read can return to the head of
   its list while a frame of the other stream takes its place. The
   occupancy output and the per-stream occupancy outputs must equal the
@@ -89,6 +89,23 @@ bank it took at header acceptance.
 - ``rob``. Every reference release follows the last unload beat of a frame
   by one cycle and names the bank the frame was allocated with, and no
   release happens otherwise.
+
+Load stages, governor wait and unloads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``disp``. The cores' stage flags, slot flags, releases and next stops are
+  free inputs, except that a stage flag falls only in the cycle of a first
+  load beat to its core or the cycle after, and is low in the cycle after.
+  A decision must go to an unparked core whose stage is free and that has no
+  load in flight (from a decision to the cycle after its first beat), and a
+  first beat must find its core's stage free in the previous cycle. The
+  governor wait of a stream must be low unless, in the previous cycle, a
+  frame of the stream was popped and not yet allocated, no load was decided
+  or in flight or on the bus, and no unparked core had an empty stage or a
+  free slot, or the stream's core reserve flag was low.
+- ``rob``. At most one unload starts in a cycle, no two beats are written to
+  the same result RAM in one cycle, and the start schedule of
+  ``btn_rob_unload`` matches the cores' beat counters.
 
 Slot ownership
 ~~~~~~~~~~~~~~
@@ -386,18 +403,24 @@ fault, and each run failed:
 
 Every cover statement was reached in one run of ``make formal-cover``
 (105 s in all, same machine and load). ``csr_cover`` (RX2) was added later
-and took 15 s on its own. The table gives the cycle of the first trace that
-reaches each one.
+and took 15 s on its own. The ``cover_rob`` and ``cover_disp`` rows were
+taken again from runs of those two targets alone after the load stages were
+added (21 s and 2 s). ``cover_disp`` runs to depth 16, because the core
+choice is registered twice and the third allocation comes two cycles later.
+The table gives the cycle of the first trace that reaches each one.
 
 ==========  =============================================  =====
 Run         Cover                                          Cycle
 ==========  =============================================  =====
-cover_rob   A chosen frame goes back to its list (RX2)     16
+cover_rob   A chosen frame goes back to its list (RX2)     15
 cover_rob   Last egress beat of a stream 1 frame           11
-cover_rob   Third frame of stream 0 leaves                 19
+cover_rob   Third frame of stream 0 leaves                 18
+cover_rob   An unload start in the cycle after another     3
 cover_disp  ROB allocation for stream 1 (RX2)              4
-cover_disp  Third ROB allocation for stream 0              10
+cover_disp  Third ROB allocation for stream 0              12
 cover_disp  Last load beat of a frame                      9
+cover_disp  Governor wait of stream 0                      3
+cover_disp  Decision for a core with no free slot          3
 cover_ctab  Encoder release of a bank's last reference     6
 cover_ctab  Shift write to bank 0                          9
 cover_core  Slot 0 in its third iteration                  37
@@ -436,15 +459,16 @@ Parts left out
 --------------
 
 - The ROB proof runs with 3 entries instead of 72, two cores and unload
-  beats exactly three cycles after the start, as the core built here sends
-  them. Three entries are the fewest with which the put-back can happen,
+  beats exactly three cycles after the start, as the unload bus requires. Three entries are the fewest with which the put-back can happen,
   because it needs a frame in the egress buffer, a fresh frame of the same
   stream and a done frame of the other stream. Result data and the status
   fields other than the tag are free.
 - The dispatcher proof assumes that a ready ROB stays ready until the next
   allocation, which holds because only the dispatcher takes entries. The
-  ROB tag and held counts are otherwise free, and the stream wait output is
-  not checked.
+  ROB tag and held counts are otherwise free. Which cores a stream may load
+  under the core reserve is taken from the dispatcher's own reserve flag,
+  and the unit counts behind that flag are not checked. The core choice
+  (free slot first, then the nearest next stop) is not checked either.
 - The ingress is not proven. ``lbuf`` assumes that a port writes the words
   of its frames in take order, and ``ctab`` assumes that a header takes the
   bank of a valid entry of its stream's active map. Both rules are checked
@@ -544,6 +568,15 @@ a_release_bank        btn_top         A release follows a last unload beat by
 a_egress_order        btn_top         Every egress beat carries the MCS entry
                                       of its stream's oldest frame not yet
                                       delivered
+a_load_free_stage     btn_top         A first load beat finds its core's
+                                      stage free in the previous cycle and
+                                      no earlier load still unseen
+a_wait_no_room        btn_top         TRX only: the governor wait follows a
+                                      cycle in which no unparked core had an
+                                      empty stage or a free slot
+a_one_start           btn_top         At most one unload start a cycle
+a_beats_on_time       btn_top         Unload beat b arrives exactly LATENCY
+                                      + b cycles after its start
 a_write_idle_bank     btn_ctab        No shift write to an active or
                                       referenced bank
 a_commit_at_boundary  btn_ctab        A commit lands exactly when pending at

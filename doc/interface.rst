@@ -334,17 +334,27 @@ decoder loads never wait for each other.
 Cores
 -----
 
-Each frame goes to the first unparked core with a free slot, searching from
-the core after the one that took the previous frame (core 0 after reset).
-Frames of a stream enter the cores in the order of their header acceptance,
-and they may finish in any order.
+Each core has a load stage that holds one frame ahead of its slots, and a
+result stage that holds one decoded frame until it is unloaded. A frame is
+dispatched into the load stage of an unparked core whose stage is empty, and
+it enters a slot of that core when a slot becomes free. Among the cores with
+an empty stage, a core with a free slot is taken first. Otherwise the frame
+goes to the core whose earliest possible stop is nearest, counted from each
+running slot's own bound (4M times its cap, less the cycles it has run). Ties
+go to the first core at or after the one that follows the core of the
+previous dispatch (core 0 after reset). Frames of a stream enter the cores in
+the order of their header acceptance, and they may finish in any order.
+Finished frames are unloaded one a cycle at most, round robin over the cores,
+and the beats of successive unloads follow back to back.
 
-Setting CORE_PARK bit c stops new dispatches to core c. Frames already in the
-core finish and are delivered normally, and CORE_STS shows the core parked
-once it holds no frame. Clearing the bit makes the core eligible again in the
-next dispatch decision. With every core parked, frames wait in the buffer and
-the ports stop once it is full; nothing is lost, and unparking resumes
-dispatch.
+Setting CORE_PARK bit c stops new dispatches to core c. A frame already
+loaded or on its way into the load stage still runs there, and every frame in
+the core finishes and is delivered normally. CORE_STS shows the core parked
+only when its park bit is set, its load stage, slots and result stage are
+empty, and no load to it has been decided or is on the load bus. Clearing the
+bit makes the core eligible again in the next dispatch decision. With every
+core parked, frames wait in the buffer and the ports stop once it is full;
+nothing is lost, and unparking resumes dispatch.
 
 Dispatch between streams (RX2)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -361,16 +371,22 @@ full, a stream keeps frames buffered for its turns only through its buffer
 reserve (below), because a stream with no complete frame in the buffer at a
 decision is passed over.
 
-Each stream also has a reserve of buffer slots, core slots and reorder-buffer
+Each stream also has a reserve of buffer slots, core units and reorder-buffer
 entries (RSV_LBUF, RSV_CORE, RSV_ROB). Stream s may take a free unit of a
 resource only while the free units exceed the unmet reserve of the other
 stream o, which is max(0, R_o - U_o) while o has a frame waiting for that
 resource and 0 otherwise. U_o is the number of units that o holds, and R_o
-the reserve, except that a core-slot reserve counts at most half of the slots
-of unparked cores (rounded down), so parking can never leave both streams
-blocked. A stream waits for a buffer slot while its port offers a first beat
-or has a frame in progress, and for a core slot or an entry while it has a
-frame in the buffer. The buffer reserve therefore also holds slots back for
+the reserve, except that a core reserve counts at most half of the slots of
+unparked cores (rounded down), so parking can never leave both streams
+blocked. A core has SLOTS + 1 core units, its slots and its load stage. A
+stream holds a core unit from the dispatch of a frame into a load stage until
+the frame leaves its slot for the result stage, so the free core units are
+(SLOTS + 1) times the unparked cores less the units that their frames hold.
+Units held in a parked core count for their stream but are not free. The
+core reserve is checked when a frame is dispatched into a load stage. A
+stream waits for a buffer slot while its port offers a first beat or has a
+frame in progress, and for a core unit or an entry while it has a frame in
+the buffer. The buffer reserve therefore also holds slots back for
 the next frame of a port that is still receiving one, and only a port between
 frames with TVALID low leaves its reserve to the other stream. In TRX the
 weights and reserves have no effect.
@@ -386,9 +402,13 @@ through four steps. Step i has a threshold T_i (GOV_THR) and a limit L_i
 (GOV_LIM), and a threshold of 0 disables the step.
 
 - Step i is entered in a cycle in which the occupancy is T_i or more and the
-  stream's oldest buffered frame is waiting for a free core slot. Waiting for
-  a reorder-buffer entry, for the other stream's reserve or turn, or for the
-  load bus does not count, so egress backpressure never lowers the limit.
+  stream's oldest buffered frame waits for the cores: a reorder-buffer entry
+  is available to it under the reserves, no load is on its way to any core,
+  and no unparked core that the stream may load under the core reserves has
+  an empty load stage or a free slot. Waiting for a reorder-buffer entry, for
+  the other stream's turn or for the load bus does not count, so egress
+  backpressure never lowers the limit. A stream held back by the other
+  stream's core reserve may load no core, so it waits for the cores.
 - Step i is left in a cycle in which the occupancy plus H is below T_i, where
   H is the hysteresis GOV_LIM.HYST.
 - The limit is the smallest L_i of the entered steps, or 8 with none entered.
@@ -489,7 +509,7 @@ Address    Register        Access  Function
 0x0050     GOV_STS         RO      Current iteration limits
 0x0054     DISP_WEIGHT     RW      Round-robin weights (RX2)
 0x0058     RSV_LBUF        RW      Buffer slot reserves (RX2)
-0x005C     RSV_CORE        RW      Core slot reserves (RX2)
+0x005C     RSV_CORE        RW      Core unit reserves (RX2)
 0x0060     RSV_ROB         RW      Reorder-buffer entry reserves (RX2)
 0x0064     STAT_SNAP       WO      Counter snapshot
 0x0068     WIN_CFG         RW      Window length of the mean iteration count
@@ -558,8 +578,11 @@ HDR_DROP0/1     31:0     COUNT       0      Wraps at 2^32
 LEN_ERR0/1      31:0     COUNT       0      Wraps at 2^32
 CORE_PARK       N-1:0    PARK        0      Stops new dispatches to the
                                             core (N = NUM_CORES)
-CORE_STS        7:0      PARKED      0      Park bit set and no frame held
-CORE_STS        23:16    BUSY        0      Holds at least one frame
+CORE_STS        7:0      PARKED      0      Park bit set and not BUSY
+CORE_STS        23:16    BUSY        0      A frame in the load stage, a
+                                            slot or the result stage, an
+                                            unload running, or a load
+                                            decided or on the load bus
 LBUF_OCC        4:0      STREAM0     0      Slots held by stream 0
 LBUF_OCC        12:8     STREAM1     0      Slots held by stream 1
 LBUF_OCC        20:16    PEAK        0      Peak of all slots held since
@@ -582,7 +605,7 @@ DISP_WEIGHT     11:8     W_1         1      Weight of stream 1 (1 to 15)
 RSV_LBUF        4:0      STREAM0     4      Buffer slot reserve of stream 0
                                             (0 to 8)
 RSV_LBUF        12:8     STREAM1     4      Same, stream 1
-RSV_CORE        5:0      STREAM0     8      Core slot reserve of stream 0
+RSV_CORE        5:0      STREAM0     8      Core unit reserve of stream 0
                                             (0 to NUM_CORES x SLOTS / 2)
 RSV_CORE        13:8     STREAM1     8      Same, stream 1
 RSV_ROB         6:0      STREAM0     16     Entry reserve of stream 0 (0
@@ -706,8 +729,10 @@ Where requests meet
   sees the count before the release and fails.
 - An MCS_SHADOW write with a commit pending fails. Firmware polls COMMIT_STS
   or waits for IRQ_STATUS.COMMIT.
-- CORE_PARK set while a load to that core is under way: the load completes,
-  and no load starts after the write.
+- CORE_PARK set while a load to that core is under way, or in the cycle
+  after the decision for it: the load completes and the frame runs in that
+  core. No load is decided for the core after the write, and CORE_STS shows
+  it busy until the frame has been unloaded.
 - An IRQ_STATUS cause that arrives in the cycle of its W1C write stays set.
 - A STAT_SNAP write and a counted event in the same cycle: the event belongs
   to the interval that the write ends.
@@ -719,7 +744,7 @@ Where requests meet
   values, and the resulting limit shows in GOV_STS and reaches the cores one
   cycle later.
 - CORE_PARK cleared and set again before the core drains: the core stays
-  busy and is reported parked once it holds no frame.
+  busy and is reported parked once it is empty as CORE_STS.BUSY defines.
 - A register write takes effect at the end of the cycle in which PREADY is
   high. A read returns the value of the cycle before that one. PRDATA is 0
   when PSLVERR is set.

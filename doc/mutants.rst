@@ -65,6 +65,8 @@ A row whose line is gone is replaced by a draw of one row of the same kind
 (``--kind control`` or ``--kind data``). Row 10 left the table this way, when
 a fix changed its line, and row 31 took its place. Row 8 left when the
 dispatcher was rebuilt for the dispatch policy, and row 38 took its place.
+Row 27 left when the ROB's unload starts were pipelined, and row 39 (seed 27)
+took its place.
 
 The control lines and the datapath lines are each put through ``shuf -n``
 with a byte stream made from the seed, so a seed and an unchanged RTL give

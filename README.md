@@ -33,7 +33,8 @@ internal buses and pipelines in [doc/architecture.rst](doc/architecture.rst).
   insertion, length-error handling, abort, and five 8Z-LLR words a frame with
   no gap between frames.
 - A 16-frame LLR buffer in two word-parity banks, and three-cycle loads of a
-  frame and its code rows into a free core slot.
+  frame and its code rows into a core's load stage, which feeds the core's
+  slots as they free.
 - Layered offset min-sum cores: four interleaved slots, 8-bit APP kept in the
   shifted domain, compressed 6-bit check messages in two one-port banks,
   order-preserving lane selection for any row of up to 32 blocks,
@@ -46,9 +47,9 @@ internal buses and pipelines in [doc/architecture.rst](doc/architecture.rst).
   shadow maps and commits that land at each stream's frame boundary.
 - An iteration governor per stream that lowers the iteration limit in four
   programmable steps as the stream's buffer occupancy rises, only while
-  frames wait for a core slot, with hysteresis and a floor of 2.
+  frames wait for the cores, with hysteresis and a floor of 2.
 - In RX2, weighted round robin between the streams and per-stream reserves
-  of buffer slots, core slots and ROB entries, held back only while their
+  of buffer slots, core units and ROB entries, held back only while their
   stream has a frame waiting. Core parking with drain.
 - A streaming encoder for the TRX transmit stream: eight block columns a
   cycle into ten parity accumulators, pipelined staircase back-substitution,
@@ -70,7 +71,7 @@ internal buses and pipelines in [doc/architecture.rst](doc/architecture.rst).
 ```
 make ci          # lint, test, elab, formal, mutants and coverage: the CI command
 make lint        # Verilator -Wall and slang on both builds at Z = 64, 16 and 4
-make test        # model, core, encoder and statistics unit tests, top-level tests
+make test        # model, core, encoder, statistics and dispatcher unit tests, top-level tests
 make elab        # Yosys: no latch, loop, undriven or multiply driven net
 make formal      # SymbiYosys proofs (Z = 4, statistics at the product size)
 make mutants     # the planted faults of dv/mutants/table.csv marked for CI
@@ -111,9 +112,10 @@ customer's figures and are not adjusted to results.
 | Encoder throughput, rate 9/10, no shortening, source at three beats every five cycles | one coded beat every cycle, TREADY high for 2,000 frames | 5.00 cycles a frame over 2,000 frames at Z = 16 and 400 at Z = 64, TREADY low for 0 cycles | `make enc-test` |
 | Decoder and encoder at full load together, TRX rate 3/4, one bank, 300 frames each way | no stall on either side | LLR TREADY and encoder TREADY low for 0 cycles, no idle cycle on the coded output | `make enc-test` (duplex) |
 | Statistics update rate: every input port ending a frame in about four cycles of five with stalls and aborts, a one-beat egress frame every cycle, an encoder frame every three cycles, snapshots | no lost update | 4,576 counter reads a seed (832 under the worst load) equal to an independent Python model, up to 4 counter words written in one cycle, 3,084 updates of the same word in consecutive cycles (TRX seed 1), 3 seeds per build | `make stat-test` |
+| Dispatcher and ROB with behavioural cores that have load and result stages, 2,000 frames at one every 5 cycles, rate 3/4, Z = 4, TRX and RX2, with and without a parked core, and with more iterations than the cores can carry | every frame delivered in order with its own data | 6 of 6 runs pass. Unload starts in consecutive cycles: 368 to 538 of the 2,000 in each run | `make disp-test` |
 | Formal proofs at Z = 4: ROB order and release, dispatcher order and bank use, code-table bank safety and commit landing, core completion bound, LLR buffer order and slot ownership (4 slots), no lost statistics update (4 entries), register block error counters and STAT read wait states (with the statistics unit at the product size); at the product size: statistics event capture, snapshot interval and windowed mean | proved, every run decided | 15 of 15 proved (k-induction or PDR), 410 s of proof time in all within the CI run | `make formal` |
 | Code coverage of the RTL, Verilator line and branch points after the exclusions of `dv/coverage/exclusions.txt`, Z = 16 top-level and unit runs | 90% of lines and of branches, every cover point of the test plan | 538 of 538 line points, 768 of 768 branch points (100%), 26 of 26 cover points hit | `make coverage` |
-| Mutants in CI, 36 planted one-line faults: the 30 first drawn (two of them replaced after their lines were removed), 3 for the encoder and 3 for the statistics | every fault caught, proved equivalent or waived with a reason | 33 caught, row 25 proved equivalent by eqy (Z = 4, two slots, submodules as black boxes, sby on the 8 of 105 partitions that differ, 42 s), row 34 proved equivalent from reset by a SymbiYosys miter and counted as a waiver, row 19 waived (not visible at the ports). 36 rows in 453 s within the CI run | `make mutants` |
+| Mutants in CI, 36 planted one-line faults: the 30 first drawn (three of them replaced after their lines were removed), 3 for the encoder and 3 for the statistics | every fault caught, proved equivalent or waived with a reason | 33 caught, row 25 proved equivalent by eqy (Z = 4, two slots, submodules as black boxes, sby on the 8 of 105 partitions that differ, 42 s), row 34 proved equivalent from reset by a SymbiYosys miter and counted as a waiver, row 19 waived (not visible at the ports). 36 rows in 453 s within the CI run, before row 27 was replaced by row 39, which has not been run (its test needs the core with load and result stages) | `make mutants` |
 | Frame-path units at Z = 64 (dispatcher, ROB, code table, registers), RAMs as timed black boxes, on an earlier revision without the governor, dispatch policy and new registers | 2.5 ns | no negative slack, worst 645 ps (an input-to-output path of the dispatcher) | `make synth-units` |
 | Units at Z = 64 on their own, RAMs on macros, ASAP7 slow corner, before placement: statistics, register block, encoder, governor, ingress, LLR buffer | 2.5 ns | worst slack 961.7 ps (statistics), 675.2 ps (registers), 396.7 ps (encoder), 1,138.5 ps (governor), 384.1 ps (ingress, TRX), 116.0 ps (LLR buffer, RX2, after the write addresses were formed ahead of the port grant; -94.0 ps before) | `make synth-units` |
 
@@ -167,8 +169,16 @@ Weaknesses found by review:
   when both are overloaded, because the two share 16 buffer slots.
 - A port whose source pauses in the middle of a frame keeps its stream's
   buffer reserve from the other stream until the frame ends.
-- The ROB starts one unload per core start-to-beat latency plus one (four
-  cycles), which leaves 25% headroom over the arrival rate.
+- The top-level twin of the governor wait rule (`a_wait_no_room`) checks
+  TRX only, because the RX2 core reserve cannot be seen at the ports. The
+  dispatcher proof checks it in both builds, with the reserve taken from the
+  dispatcher's own flag.
+- The dispatcher proof does not check the core choice (a free slot first,
+  then the nearest next stop) or the core unit counts. Only `make disp-test`,
+  which runs behavioural cores, exercises them.
+- `make disp-test` draws each frame's iteration count in its behavioural
+  cores (2 to 5, or 3 to 6 in the overload runs) instead of decoding, so its
+  governor and stall counts say nothing about the governor target.
 - Assertions that use `$isunknown` never fire in Verilator, which is
   two-state.
 - The core testbench's check that a lowered limit is obeyed at the next
