@@ -162,8 +162,8 @@ apart and time the linked netlist in OpenSTA. The top has not been run on
 the macros yet, because it needs the core's port model. Of the units of
 ``make synth-units``, the statistics unit, the register block, the encoder,
 the governor, the ingress and the LLR buffer have been run on the macros
-(below). The dispatcher, ROB and code-table runs have not been repeated on
-them.
+(below). The dispatcher and the ROB were run again after the load and result
+stages were added (below). The code-table run has not been repeated on them.
 
 Governor, ingress and LLR buffer
 --------------------------------
@@ -285,6 +285,60 @@ worst path runs from ``i_rst_n``, which the wrapper uses to gate the read
 enable of the odd bank, through two AND gates that each drive about 40
 tiles. The 40-tile nets are only buffered at placement, which has not been
 run for these units.
+
+Dispatcher and ROB
+------------------
+
+``btn_disp`` and ``btn_rob`` were run with the unit flow at Z = 64 after the
+load and result stages were added, one after the other, with ``FLOW_HOME``
+set as in the top Makefile:
+
+.. code-block:: sh
+
+   sh syn/units/run.sh btn_disp 64 1 FOLDER
+   sh syn/units/run.sh btn_rob 64 0 FOLDER
+
+The ROB maps each of its three result RAMs to 16 ``fakeregfile_128x64``
+tiles, and the area includes them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Build
+     - Worst slack
+     - TNS
+     - Cells
+     - Area (um2)
+     - Macros
+     - Synthesis time
+     - Peak memory
+   * - ``btn_disp``
+     - RX2
+     - 814.7 ps
+     - 0
+     - 27,130
+     - 4,311.1
+     - 0
+     - 1 min 22 s
+     - 0.2 GB
+   * - ``btn_rob``
+     - TRX
+     - 834.8 ps
+     - 0
+     - 61,353
+     - 21,114.8
+     - 48
+     - 4 min 57 s
+     - 0.3 GB
+
+The worst paths of both start at inputs with 750 ps of external delay and
+end at outputs: the FIFO head valid to ``o_head_pop`` in ``btn_disp``, and
+the reset to ``o_out_tvalid`` in ``btn_rob``. In ``btn_disp`` the worst
+register path is the core choice tree, from the key registers to the
+candidate, which arrives at 998.5 ps. The free-unit sum arrives at 997.8 ps.
+In ``btn_rob`` the worst register path, from the read flag of the egress
+buffer to the result RAMs, arrives at 895.9 ps.
 
 Statistics unit and register block
 -----------------------------------

@@ -117,6 +117,7 @@ customer's figures and are not adjusted to results.
 | Code coverage of the RTL, Verilator line and branch points after the exclusions of `dv/coverage/exclusions.txt`, Z = 16 top-level and unit runs | 90% of lines and of branches, every cover point of the test plan | 538 of 538 line points, 768 of 768 branch points (100%), 26 of 26 cover points hit | `make coverage` |
 | Mutants in CI, 36 planted one-line faults: the 30 first drawn (three of them replaced after their lines were removed), 3 for the encoder and 3 for the statistics | every fault caught, proved equivalent or waived with a reason | 33 caught, row 25 proved equivalent by eqy (Z = 4, two slots, submodules as black boxes, sby on the 8 of 105 partitions that differ, 42 s), row 34 proved equivalent from reset by a SymbiYosys miter and counted as a waiver, row 19 waived (not visible at the ports). 36 rows in 453 s within the CI run, before row 27 was replaced by row 39, which has not been run (its test needs the core with load and result stages) | `make mutants` |
 | Frame-path units at Z = 64 (dispatcher, ROB, code table, registers), RAMs as timed black boxes, on an earlier revision without the governor, dispatch policy and new registers | 2.5 ns | no negative slack, worst 645 ps (an input-to-output path of the dispatcher) | `make synth-units` |
+| Dispatcher and ROB at Z = 64 on their own after the load and result stages were added, RAMs on macros, ASAP7 slow corner, before placement | 2.5 ns | worst slack 814.7 ps (dispatcher, RX2), 834.8 ps (ROB, TRX). The core choice tree arrives at 998.5 ps | `make synth-units` |
 | Units at Z = 64 on their own, RAMs on macros, ASAP7 slow corner, before placement: statistics, register block, encoder, governor, ingress, LLR buffer | 2.5 ns | worst slack 961.7 ps (statistics), 675.2 ps (registers), 396.7 ps (encoder), 1,138.5 ps (governor), 384.1 ps (ingress, TRX), 116.0 ps (LLR buffer, RX2, after the write addresses were formed ahead of the port grant; -94.0 ps before) | `make synth-units` |
 
 ## Known issues
@@ -145,8 +146,8 @@ Targets missed or not measured:
   iterations, so threshold tuning alone cannot reach the target.
 - The whole core has not been synthesized at Z = 64. Two attempts ran out of
   memory or time (the last stopped in technology mapping at 10.8 GB), so
-  `make synth` has produced no core or top timing report. The dispatcher,
-  ROB and code table have not been timed again on RAM macros. See
+  `make synth` has produced no core or top timing report. The code table
+  has not been timed again on RAM macros. See
   [doc/synthesis.rst](doc/synthesis.rst).
 - The top with black-box cores at Z = 64 was timed (940 ps of slack) on an
   earlier revision only. The unit figures are before placement, where the
