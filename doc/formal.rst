@@ -374,14 +374,17 @@ which the register block runs took 6 s and 7 s.
 Runtimes are from one run of ``make formal`` (127 s in all) on the shared
 8-core machine with a load average near 10. A run of the same proofs at a
 load average near 13, with a Verilator build beside it, took 217 s in all.
+The ``rob`` and ``disp`` rows were taken again after the load and result
+stages were added, from runs of those four targets one after another at a
+load average near 22, beside synthesis and simulator builds.
 
 ============  ============  =====  ======================  =====  ======  ========
 Run           Unit          Build  Engine                  Depth  Result  Runtime
 ============  ============  =====  ======================  =====  ======  ========
-rob_trx       btn_rob       TRX    k-induction, Yices      12     pass    11 s
-rob_rx2       btn_rob       RX2    k-induction, Yices      12     pass    35 s
-disp_trx      btn_disp      TRX    pdr                     --     pass    2 s
-disp_rx2      btn_disp      RX2    pdr                     --     pass    2 s
+rob_trx       btn_rob       TRX    k-induction, Yices      12     pass    37 s
+rob_rx2       btn_rob       RX2    k-induction, Yices      12     pass    159 s
+disp_trx      btn_disp      TRX    pdr                     --     pass    5 s
+disp_rx2      btn_disp      RX2    pdr                     --     pass    7 s
 ctab          btn_ctab      both   k-induction, Yices      2      pass    12 s
 core          btn_core      both   k-induction, Yices      6      pass    26 s
 stat          btn_stat_rmw  both   k-induction, Yices      4      pass    6 s

@@ -380,17 +380,17 @@ module btn_disp
 
   // WEIGHTED ROUND ROBIN
   logic [NUM_STREAMS-1:0] eligible;
-  logic                   slot_ok;
+  logic                   core_ok;
   logic                   turn_r;
   logic [   WEIGHT_W-1:0] taken_r;
   logic [   WEIGHT_W-1:0] taken_nxt;
   logic [            1:0] gap_r;
 
   assign eligible = head_valid_r & allow_core_r & allow_rob_r;
-  assign slot_ok = cand_valid_r & i_stage_free[cand_core_r] & ~held_r[cand_core_r]
+  assign core_ok = cand_valid_r & i_stage_free[cand_core_r] & ~held_r[cand_core_r]
       & ~i_core_park[cand_core_r];
   assign pick_stream = eligible[turn_r] ? turn_r : ~turn_r;
-  assign decide = (gap_r == '0) & slot_ok & (|eligible);
+  assign decide = (gap_r == '0) & core_ok & (|eligible);
 
   // A stream passed over loses its turn, and the dispatch counts as the
   // first of the other stream's turn.
