@@ -10,6 +10,7 @@ module btn_disp_tb
     parameter int PERIOD = 5,  // cycles between arrivals over both streams
     parameter int FRAMES = 2000,
     parameter int PARK_CORE = -1,  // a core parked from the start, or none
+    parameter bit PARK_AFTER_DECISION = 1'b0,  // park the core of some decisions a cycle later
     parameter int ITER_BASE = 2,  // iterations drawn from ITER_BASE + [0, ITER_SPAN)
     parameter int ITER_SPAN = 4
 );
@@ -169,8 +170,34 @@ module btn_disp_tb
   logic         [            NUM_CORES-1:0][   BEAT_W-1:0]       unload_data;
   core_status_t [            NUM_CORES-1:0]                      unload_status;
 
+  // PARKING
+  // A core may be parked in the cycle after a decision for it, for 40 to 199
+  // cycles, with at most three cores parked at a time.
+  logic [NUM_CORES-1:0]       late_park_r;
+  int                         unpark_at   [NUM_CORES];
+  int                         late_parks;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_park_r <= '0;
+      late_parks  <= 0;
+    end else begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (late_park_r[c] && (cycle >= unpark_at[c])) begin
+          late_park_r[c] <= 1'b0;
+        end
+      end
+      if (PARK_AFTER_DECISION && rob_alloc && ($countones(late_park_r) < 3)
+          && !late_park_r[u_disp.issue_core_r] && ($urandom % 2 == 0)) begin
+        late_park_r[u_disp.issue_core_r] <= 1'b1;
+        unpark_at[u_disp.issue_core_r]   <= cycle + 40 + int'($urandom % 160);
+        late_parks                       <= late_parks + 1;
+      end
+    end
+  end
+
   always_comb begin
-    core_park = '0;
+    core_park = late_park_r;
     if (PARK_CORE >= 0) begin
       core_park[PARK_CORE] = 1'b1;
     end
@@ -327,7 +354,13 @@ module btn_disp_tb
   int start_pairs;
   int loads;
   int releases;
+  int parked_views;
   logic [NUM_CORES-1:0] prev_start_r;
+  logic [NUM_CORES-1:0] parked_view;
+
+  // CORE_STS shows a core parked only when it is parked, idle and has no load
+  // on its way, so no load beat may be on the bus to it then.
+  assign parked_view = core_park & core_idle & ~core_loading;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -340,6 +373,7 @@ module btn_disp_tb
       start_pairs  <= 0;
       loads        <= 0;
       releases     <= 0;
+      parked_views <= 0;
       prev_start_r <= '0;
       for (int s = 0; s < NUM_STREAMS; s++) begin
         seq_out[s] = 0;
@@ -362,6 +396,11 @@ module btn_disp_tb
         loads <= loads + 1;
       end
       releases <= releases + $countones(slot_release);
+      parked_views <= parked_views + $countones(parked_view);
+      if ((parked_view & (load_valid | bus_valid_r)) != '0) begin
+        $error("core shown parked with a load beat on its way, %b", parked_view);
+        errors <= errors + 1;
+      end
       if (out_tvalid) begin
         logic [TAG_W-1:0] tag;
         tag = out_tdata[15:16-TAG_W];
@@ -404,6 +443,8 @@ module btn_disp_tb
     $display("governor wait cycles %0d, unload starts %0d, in consecutive cycles %0d",
              wait_cycles, starts, start_pairs);
     $display("loads %0d, slot releases %0d", loads, releases);
+    $display("parks in the cycle after a decision %0d, core-cycles shown parked %0d", late_parks,
+             parked_views);
     if (delivered != FRAMES) begin
       $error("%0d of %0d frames delivered", delivered, FRAMES);
       errors = errors + 1;
