@@ -355,6 +355,7 @@ module btn_disp_tb
   int loads;
   int releases;
   int parked_views;
+  int lost_slot_cycles;
   logic [NUM_CORES-1:0] prev_start_r;
   logic [NUM_CORES-1:0] parked_view;
 
@@ -374,6 +375,7 @@ module btn_disp_tb
       loads        <= 0;
       releases     <= 0;
       parked_views <= 0;
+      lost_slot_cycles <= 0;
       prev_start_r <= '0;
       for (int s = 0; s < NUM_STREAMS; s++) begin
         seq_out[s] = 0;
@@ -397,6 +399,18 @@ module btn_disp_tb
       end
       releases <= releases + $countones(slot_release);
       parked_views <= parked_views + $countones(parked_view);
+
+      // Slots of unparked cores left free behind an empty stage while a frame waits
+      if ((u_disp.head_valid_r != '0) || (queue[0].size() > 0) || (queue[1].size() > 0)) begin
+        int lost;
+        lost = 0;
+        for (int c = 0; c < NUM_CORES; c++) begin
+          if (!core_park[c] && stage_free[c]) begin
+            lost += $countones(slot_free[c]);
+          end
+        end
+        lost_slot_cycles <= lost_slot_cycles + lost;
+      end
       if ((parked_view & (load_valid | bus_valid_r)) != '0) begin
         $error("core shown parked with a load beat on its way, %b", parked_view);
         errors <= errors + 1;
@@ -445,6 +459,8 @@ module btn_disp_tb
     $display("loads %0d, slot releases %0d", loads, releases);
     $display("parks in the cycle after a decision %0d, core-cycles shown parked %0d", late_parks,
              parked_views);
+    $display("slot-cycles free behind an empty stage while a frame waits %0d (%0.2f a frame)",
+             lost_slot_cycles, real'(lost_slot_cycles) / FRAMES);
     if (delivered != FRAMES) begin
       $error("%0d of %0d frames delivered", delivered, FRAMES);
       errors = errors + 1;
