@@ -180,14 +180,10 @@ layout of the load bus. The status (``core_status_t``) is valid on beat 2.
 There is no backpressure. Each register stage on the bus (UNLOAD_STAGES in
 ``btn_top``) adds a cycle to the latency that the ROB expects.
 
-The ROB starts at most one unload a cycle, round robin over the cores with
-``o_done``, and starts the same core again only after its last beat. Beat b
-of a start in cycle t therefore arrives in cycle t + UNLOAD_LATENCY + b, and
-two starts never put beats on the same result RAM in one cycle, so the beats
-of successive unloads follow back to back. The ROB writes each beat to the
-result buffer taken at its start, which it keeps in a shift register indexed
-by the start's age. Every start takes a buffer in its own cycle, and a buffer
-is always free for a done core because every frame in a core holds an entry.
+The core built here sends its first beat three cycles after the start and
+unloads its lowest-numbered finished slot. The flipped-bit count is valid on
+beat 2 only, because its sum finishes one cycle after the last read. The
+other status fields hold on all three beats.
 
 Dispatch
 --------
@@ -617,6 +613,15 @@ dispatch order. A core's result is written into a result buffer taken at
 unload start, and the entry is marked done with its last beat. Unloads never
 wait on this order, because the entry was allocated at dispatch. The list head
 of each stream is the stream's next frame, and it can leave once it is done.
+
+The ROB starts at most one unload a cycle, round robin over the cores with
+``o_done``, and starts the same core again only after its last beat. Beat b
+of a start in cycle t therefore arrives in cycle t + UNLOAD_LATENCY + b, and
+two starts never put beats on the same result RAM in one cycle, so the beats
+of successive unloads follow back to back. The ROB writes each beat to the
+result buffer taken at its start, which it keeps in a shift register indexed
+by the start's age. Every start takes a buffer in its own cycle, and a buffer
+is always free for a done core because every frame in a core holds an entry.
 
 Delivery reads one frame at a time, one beat a cycle, into a two-word egress
 buffer. A frame is chosen when the previous frame's last beat is read, so
