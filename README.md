@@ -106,13 +106,13 @@ customer's figures and are not adjusted to results.
 | Core completion, load end to done | 4 x M x max_iter + 8 cycles | worst 325 of 328 cycles in the core unit suite | `make core-test` |
 | Backlog after a 600-cycle egress stall, rate 3/4, TRX, Z = 16 | LLR buffer back to its level before the stall | back after 98 cycles, no TREADY stall afterwards | `make toptb-test` (`dispatch_stall`) |
 | ROB occupancy peak, rate 3/4 with frames at cap 8 | within 72 entries | 72 | `make toptb-test` (`rob_peak`) |
+| Dispatcher and ROB with behavioural cores that have load and result stages, 2,000 frames at one every 5 cycles, rate 3/4, Z = 4, TRX and RX2, with and without a parked core, with cores parked in the cycle after a decision for them, and with more iterations than the cores can carry | every frame delivered in order with its own data, no core shown parked with a load on its way | 8 of 8 runs pass. Unload starts in consecutive cycles: 368 to 538 of the 2,000 in each run. In the runs with a core parked throughout or with the overload, slots sat free behind an empty load stage while a frame waited for 0.60 to 1.13 slot-cycles a frame | `make disp-test` |
 | Core timing, whole core at Z = 16, ASAP7 slow corner, synthesis only, RAMs as flops, on the core before its processes were split for the synthesis front end (same logic) | 2.5 ns | no negative slack, worst stage P0 with 835 ps | `make synth-core SYN_Z=16` |
 | Core modules at Z = 64 on their own (CNU, lane map) | 2.5 ns | 980 ps (CNU), 648 ps (lane map with a 500 ps input budget) | `make synth-core SYN_Z=64 SYN_TOP=btn_cnu` (or `btn_core_map`) |
 | Governor target: TRX, Z = 64, rate 3/4, early termination on, 3.95 dB (model mean 3.49 iterations), 2,000 back-to-back frames | TREADY high after the first frame, governor cuts in under 1% of frames | TREADY low for 0 cycles, 174 of 2,000 frames cut (8.7%), latency at most 337 cycles. Missed, see known issues | `make toptb-gov` |
 | Encoder throughput, rate 9/10, no shortening, source at three beats every five cycles | one coded beat every cycle, TREADY high for 2,000 frames | 5.00 cycles a frame over 2,000 frames at Z = 16 and 400 at Z = 64, TREADY low for 0 cycles | `make enc-test` |
 | Decoder and encoder at full load together, TRX rate 3/4, one bank, 300 frames each way | no stall on either side | LLR TREADY and encoder TREADY low for 0 cycles, no idle cycle on the coded output | `make enc-test` (duplex) |
 | Statistics update rate: every input port ending a frame in about four cycles of five with stalls and aborts, a one-beat egress frame every cycle, an encoder frame every three cycles, snapshots | no lost update | 4,576 counter reads a seed (832 under the worst load) equal to an independent Python model, up to 4 counter words written in one cycle, 3,084 updates of the same word in consecutive cycles (TRX seed 1), 3 seeds per build | `make stat-test` |
-| Dispatcher and ROB with behavioural cores that have load and result stages, 2,000 frames at one every 5 cycles, rate 3/4, Z = 4, TRX and RX2, with and without a parked core, with cores parked in the cycle after a decision for them, and with more iterations than the cores can carry | every frame delivered in order with its own data, no core shown parked with a load on its way | 8 of 8 runs pass. Unload starts in consecutive cycles: 368 to 538 of the 2,000 in each run. In the runs with a core parked throughout or with the overload, slots sat free behind an empty load stage while a frame waited for 0.60 to 1.13 slot-cycles a frame | `make disp-test` |
 | Formal proofs at Z = 4: ROB order and release, dispatcher order and bank use, code-table bank safety and commit landing, core completion bound, LLR buffer order and slot ownership (4 slots), no lost statistics update (4 entries), register block error counters and STAT read wait states (with the statistics unit at the product size); at the product size: statistics event capture, snapshot interval and windowed mean | proved, every run decided | 15 of 15 proved (k-induction or PDR), 410 s of proof time in all within the CI run | `make formal` |
 | Code coverage of the RTL, Verilator line and branch points after the exclusions of `dv/coverage/exclusions.txt`, Z = 16 top-level and unit runs | 90% of lines and of branches, every cover point of the test plan | 538 of 538 line points, 768 of 768 branch points (100%), 26 of 26 cover points hit | `make coverage` |
 | Mutants in CI, 36 planted one-line faults: the 30 first drawn (three of them replaced after their lines were removed), 3 for the encoder and 3 for the statistics | every fault caught, proved equivalent or waived with a reason | 33 caught, row 25 proved equivalent by eqy (Z = 4, two slots, submodules as black boxes, sby on the 8 of 105 partitions that differ, 42 s), row 34 proved equivalent from reset by a SymbiYosys miter and counted as a waiver, row 19 waived (not visible at the ports). 36 rows in 453 s within the CI run, before row 27 was replaced by row 39, which has not been run (its test needs the core with load and result stages) | `make mutants` |
