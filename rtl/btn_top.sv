@@ -566,7 +566,8 @@ module btn_top
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
     btn_core #(
         .Z(Z),
-        .SLOTS(SLOTS)
+        .SLOTS(SLOTS),
+        .NUM_CORES(NUM_CORES)
     ) u_core (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
