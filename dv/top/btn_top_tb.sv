@@ -812,6 +812,7 @@ module btn_top_tb;
   int     mark_cuts [2];
   longint mark_iter_sum [2];
   int     port_frames [NUM_PORTS];  // TLASTs accepted per port
+  int     enc_frames_in = 0;  // TLASTs accepted on the encoder input
   int     port_beats [NUM_PORTS];  // beats of the frame in progress
   int     mark_port_frames [NUM_PORTS];
   logic [7:0] busy_park = '0;
@@ -844,6 +845,7 @@ module btn_top_tb;
         if (int'(out_user[20:17]) > out_iter_max_cut[s]) out_iter_max_cut[s] = int'(out_user[20:17]);
       end
     end
+    if (rst_n && enc_valid && enc_ready && enc_last) enc_frames_in++;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (rst_n && in_valid[p] && in_ready[p]) begin
         if (in_last[p]) begin
@@ -891,22 +893,29 @@ module btn_top_tb;
                      permille));
   endtask
 
-  // Commit requests timed so that each lands at the TLAST of frame f of its port
-  task automatic commit_at(int mask, int f, longint limit);
-    int pending = mask;
+  // Frames ended on the input of stream s, the encoder input for the TRX transmit stream
+  function automatic int input_frames(int s);
+    return (s < NUM_PORTS) ? port_frames[s] : enc_frames_in;
+  endfunction
+
+  // Commit requests timed so that each lands at the TLAST of frame f of its stream's input.
+  // The streams in extra are requested by the first write, whatever their input is doing.
+  task automatic commit_at(int mask, int f, longint limit, int extra);
+    int pending = mask & 3;
     longint start = cycle;
     logic [31:0] rdata;
     logic err;
     while (pending != 0) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int p = 0; p < 2; p++) begin
         if (!pending[p]) continue;
-        if (port_frames[p] > f) begin
-          fail($sformatf("port %0d passed frame %0d before its commit", p, f));
+        if (input_frames(p) > f) begin
+          fail($sformatf("stream %0d passed frame %0d before its commit", p, f));
           pending[p] = 1'b0;
-        end else if (port_frames[p] == f) begin
-          apb_transfer(1'b1, REG_COMMIT, 32'(1 << p), 4'hF, rdata, err);
+        end else if (input_frames(p) == f) begin
+          apb_transfer(1'b1, REG_COMMIT, 32'(1 << p | extra), 4'hF, rdata, err);
+          extra = 0;
           if (err) fail($sformatf("commit of stream %0d before frame %0d got PSLVERR", p, f));
-          if (port_frames[p] > f)
+          if (input_frames(p) > f)
             fail($sformatf("commit of stream %0d ended after the TLAST of frame %0d", p, f));
           pending[p] = 1'b0;
         end
@@ -1208,11 +1217,15 @@ module btn_top_tb;
           gov_cuts(a, b, c);
         end
         "OUTSINCE": begin
+          // Stream 2 stands for both streams together
+          int since;
           void'($sscanf(line, "OUTSINCE %d %d %d", a, b, c));
-          $display("FIGURE stream%0d_out_since_mark %0d", a, out_frames[a] - mark_frames[a]);
-          if (out_frames[a] - mark_frames[a] < b || out_frames[a] - mark_frames[a] > c)
+          since = 0;
+          for (int s = 0; s < 2; s++) if (a == s || a == 2) since += out_frames[s] - mark_frames[s];
+          $display("FIGURE stream%0d_out_since_mark %0d", a, since);
+          if (since < b || since > c)
             fail($sformatf("stream %0d delivered %0d frames since the mark, expected %0d to %0d",
-                           a, out_frames[a] - mark_frames[a], b, c));
+                           a, since, b, c));
         end
         "INSINCE": begin
           if ($sscanf(line, "INSINCE %d %d %d", a, b, c) < 3) c = 1 << 30;
@@ -1259,15 +1272,36 @@ module btn_top_tb;
           share_check(a, b);
         end
         "COMMIT_AT": begin
-          void'($sscanf(line, "COMMIT_AT %d %d %d", a, b, c));
-          commit_at(a, b, longint'(c));
+          void'($sscanf(line, "COMMIT_AT %d %d %d %d", a, b, c, d));
+          commit_at(a, b, longint'(c), d);
         end
         "WAIT_LAST": begin
-          // Port a has accepted the TLAST of its frame b
+          // The input of stream a has accepted the TLAST of its frame b
           longint start = cycle;
           void'($sscanf(line, "WAIT_LAST %d %d %d", a, b, c));
-          while (port_frames[a] <= b && cycle - start < longint'(c)) @(negedge clk);
-          if (port_frames[a] <= b) fail($sformatf("port %0d never ended frame %0d", a, b));
+          while (input_frames(a) <= b && cycle - start < longint'(c)) @(negedge clk);
+          if (input_frames(a) <= b) fail($sformatf("stream %0d input never ended frame %0d", a, b));
+        end
+        "GOVSAMPLE": begin
+          // GOV_STS read a times, c cycles apart. The streams in mask b must each read a
+          // limit below 8 at least once, and those in mask d must read 8 every time.
+          int lowest [2] = '{8, 8};
+          void'($sscanf(line, "GOVSAMPLE %d %d %d %d", a, b, c, d));
+          for (int i = 0; i < a; i++) begin
+            apb_read(REG_GOV_STS, rdata, err);
+            for (int s = 0; s < 2; s++) begin
+              int limit = int'(rdata[8*s+:4]);
+              if (limit < lowest[s]) lowest[s] = limit;
+              if (d[s] && limit != 8)
+                fail($sformatf("GOV_STS %h: stream %0d limit %0d, expected 8", rdata, s, limit));
+            end
+            repeat (c) @(negedge clk);
+          end
+          for (int s = 0; s < 2; s++) begin
+            $display("FIGURE stream%0d_lowest_limit %0d over %0d reads", s, lowest[s], a);
+            if (b[s] && lowest[s] >= 8)
+              fail($sformatf("stream %0d never read a limit below 8 in GOV_STS", s));
+          end
         end
         "NOTE": $display("%s", line.substr(0, line.len() - 2));
         default: begin

@@ -3,8 +3,8 @@ import sys
 
 import numpy as np
 
-from gen_top import (COMMIT_STS, CORE_PARK, CORE_STS, CT_WSEL, LBUF_OCC, MCS_SHADOW, ROB_OCC,
-                     channel, codes, fixed, mcs_word)
+from gen_top import (COMMIT, COMMIT_STS, CORE_PARK, CORE_STS, CT_WSEL, HDR_DROP, LBUF_OCC,
+                     MCS_SHADOW, ROB_OCC, STAT_SNAP, channel, codes, fixed, mcs_word)
 
 # REGISTERS
 GOV_THR = (0x0040, 0x0044)
@@ -19,6 +19,10 @@ RSV_ROB = 0x0060
 TARGET_EBN0 = {64: 3.95, 16: 3.75, 4: 3.75}
 # Lower Eb/N0 at which full load needs more core slots than there are
 OVERLOAD_EBN0 = {64: 3.2, 16: 3.0, 4: 3.0}
+
+# Rate 3/4 Eb/N0 of about 3 mean iterations, which full load carries with slots to spare
+LIGHT_EBN0 = {64: 4.2, 16: 4.0, 4: 4.0}
+ROB_DEPTH = 72
 
 # Boundaries of iteration n are taken to lie 0 to 24 cycles after the last LLR
 # plus 4Mn, from the completion bound and the latency measured at rate 9/10
@@ -142,11 +146,13 @@ def t_gov_overload(tb, frames=300):
     tb.idle(1500)
     tb.cmd(f"PRINT lbuf_occ_under_overload {LBUF_OCC:x}")
     tb.cmd(f"PRINT gov_sts_under_overload {GOV_STS:x}")
+    tb.cmd(f"GOVSAMPLE 100 {stream_mask(tb)} 4 0")
     tb.end(200000)
     for s in streams(tb):
         tb.cmd(f"GCUT {s} 1 10000")
     for p in range(tb.ports):
         tb.cmd(f"TPUT {p} 1000000")
+    cut_statistics(tb, frames * tb.ports, tb.ports)
 
 
 def boundaries_after(rel_low, rel_high, layers):
@@ -448,7 +454,11 @@ def t_reconfig(tb, commits=60, park_every=6):
 
     Rate 9/10, early termination off, MAX_ITER 8, back to back, egress ready.
     Entry 0 switches between family a in bank 0 and family b in bank 1, so a
-    frame decoded with the other code fails its comparison.
+    frame decoded or encoded with the other code fails its comparison. In
+    TRX the encoder stream commits too, every third encoder frame. Its
+    frames go in groups of three released every other decoder commit, and
+    its commit goes with the decoder's COMMIT write while its input is
+    between groups, so it lands at once.
     """
     maps = [(0, 0), (1, 1)]
     tb.open(0)
@@ -457,13 +467,27 @@ def t_reconfig(tb, commits=60, park_every=6):
     tb.open(1)
     tb.load(1, 1, codes.load_code("b", "910", tb.z))
     tb.close()
-    for s in streams(tb):
+    encoder = tb.build == "trx"
+    for s in range(2) if encoder else streams(tb):
         tb.entry(s, 0, *maps[0])
-    commit_streams(tb)
+    tb.write(COMMIT, 3)
+    for s in range(2):
+        tb.active[s] = list(tb.shadow[s])
+    tb.poll(COMMIT_STS, 0, 3)
     tb.set_ctrl(False)
     tb.history = False
     tb.backpressure(100, 0, 0)
     mask = sum(1 << s for s in streams(tb))
+
+    # Encoder group g uses map g mod 2, because its commit lands before group g + 1 starts
+    groups = []
+    if encoder:
+        for g in range(commits // 2 + 1):
+            groups.append(tb.enc_hold())
+            tb.active[1][0] = mcs_word(*maps[g % 2])
+            for _ in range(3):
+                tb.enc_frame(0)
+        tb.cmd(f"EGO {groups[0]}")
 
     # Frames 3i to 3i + 2 use map i mod 2, because commit i lands at the TLAST of frame 3i + 2
     for p in range(tb.ports):
@@ -483,10 +507,21 @@ def t_reconfig(tb, commits=60, park_every=6):
             tb.write(CORE_PARK, 1 << core if core < tb.cores else 0)
         for s in streams(tb):
             tb.write(MCS_SHADOW + 64 * s, mcs_word(*maps[(i + 1) % 2]))
-        tb.cmd(f"COMMIT_AT {mask} {3 * i + 2} 20000")
+        extra = 0
+        if encoder and i % 2:
+            g = i // 2
+            tb.cmd(f"EWAIT {3 * (g + 1)} 20000")
+            tb.write(MCS_SHADOW + 64, mcs_word(*maps[(g + 1) % 2]))
+            extra = 2
+        tb.cmd(f"COMMIT_AT {mask} {3 * i + 2} 20000 {extra}")
         for p in range(tb.ports):
             tb.cmd(f"WAIT_LAST {p} {3 * i + 2} 20000")
+        if extra:
+            tb.cmd(f"EGO {groups[g + 1]}")
     tb.write(CORE_PARK, 0)
+    if encoder:
+        tb.enc_end(100000)
+        tb.cmd(f"FIG encoder_commits {commits // 2}")
     tb.end(100000)
     for p in range(tb.ports):
         tb.cmd(f"TPUT {p} 1000000")
@@ -574,6 +609,401 @@ def t_mixed_core(tb, pairs=12):
     tb.write(CORE_PARK, 0)
 
 
+# SLOT TURNOVER
+
+def stream_mask(tb):
+    return sum(1 << s for s in streams(tb))
+
+
+def rx2_thresholds(tb):
+    """In RX2 each stream holds about half the buffer, so thresholds of 4 to 10 bring every step in reach."""
+    if tb.build == "rx2":
+        for s in streams(tb):
+            tb.write(GOV_THR[s], gov_thr(4, 6, 8, 10))
+
+
+def cut_statistics(tb, least_frames, least_cuts=0):
+    """FRAMES and GOV_CUT of every set read against the egress counts of the bench."""
+    tb.write(STAT_SNAP, 1)
+    tb.cmd("STATPART 0 3")
+    tb.cmd(f"STATMIN {least_frames} 0")
+    if least_cuts:
+        tb.cmd(f"STATMIN {least_cuts} 3")
+
+
+def t_gov_sink(tb, frames=600):
+    """Rate 3/4 at the target point with the egress ready one cycle in three.
+
+    The egress is the bottleneck, so the ROB and the buffer fill while cores
+    stand idle. The governor must never leave 8.
+    """
+    one_code(tb)
+    rx2_thresholds(tb)
+    # A stall of two cycles in every three leaves one beat in three
+    tb.backpressure(100, 3, 2)
+    per_port = frames // tb.ports
+    for p in range(tb.ports):
+        tb.hold(p)
+        iterations = awgn_block(tb, p, per_port, TARGET_EBN0[tb.z])
+        model_figure(tb, f"stream{p}", iterations)
+    for p in range(tb.ports):
+        tb.release(p)
+    tb.cmd("GMARK")
+    tb.idle(600)
+    tb.cmd(f"GOVSAMPLE {per_port * tb.ports // 6} 0 20 {stream_mask(tb)}")
+    tb.end(400000)
+    tb.read(ROB_OCC, ROB_DEPTH << 16, 0xFF << 16)
+    tb.read(LBUF_OCC, 16 << 16, 0x1F << 16)
+    for s in streams(tb):
+        tb.cmd(f"GCUT {s} 0 0")
+    cut_statistics(tb, per_port * tb.ports)
+
+
+def t_gov_sink_long(tb):
+    t_gov_sink(tb, 2000)
+
+
+def t_gov_egress_stall(tb, frames=600, stalls=(2000, 1000)):
+    """Full load at about three mean iterations with long egress stalls: no frame is cut.
+
+    Each stall fills the ROB and the buffer and lets the cores drain, so
+    GOV_STS must read 8 throughout. After the release the load path runs
+    faster than the ports, and the backlog is gone before the cores fill.
+    """
+    one_code(tb)
+    rx2_thresholds(tb)
+    tb.backpressure(100, 0, 0)
+    per_port = frames // tb.ports
+    for p in range(tb.ports):
+        tb.hold(p)
+        iterations = awgn_block(tb, p, per_port, LIGHT_EBN0[tb.z])
+        model_figure(tb, f"stream{p}", iterations)
+    for p in range(tb.ports):
+        tb.release(p)
+    tb.cmd("GMARK")
+    tb.idle(500)
+    for stall in stalls:
+        tb.cmd("HOLD 1")
+        tb.cmd(f"GOVSAMPLE {stall // 25} 0 20 {stream_mask(tb)}")
+        tb.cmd(f"PRINT lbuf_occ_end_of_{stall}_stall {LBUF_OCC:x}")
+        tb.read(ROB_OCC, ROB_DEPTH, 0xFF)
+        tb.read(CORE_STS, 0, 0xFF << 16)
+        tb.cmd("HOLD 0")
+        tb.cmd(f"GOVSAMPLE 40 0 10 {stream_mask(tb)}")
+        tb.idle(600)
+    tb.end(200000)
+    tb.read(LBUF_OCC, 16 << 16, 0x1F << 16)
+    for s in streams(tb):
+        tb.cmd(f"GCUT {s} 0 0")
+    for p in range(tb.ports):
+        tb.cmd(f"TPUT {p} 1000000")
+    cut_statistics(tb, per_port * tb.ports)
+
+
+def t_gov_egress_stall_long(tb):
+    t_gov_egress_stall(tb, 2000, (3000, 600, 2000, 300))
+
+
+def t_gov_rx2_both(tb, frames=300):
+    """RX2: both streams below the overload point. Each stream steps its own limit and is cut."""
+    assert tb.build == "rx2"
+    one_code(tb)
+    rx2_thresholds(tb)
+    tb.backpressure(100, 0, 0)
+    for p in range(2):
+        tb.hold(p)
+        iterations = awgn_block(tb, p, frames, OVERLOAD_EBN0[tb.z] - 0.2 * p)
+        model_figure(tb, f"stream{p}", iterations)
+    for p in range(2):
+        tb.release(p)
+    tb.cmd("GMARK")
+    tb.idle(800)
+    tb.cmd("GOVSAMPLE 300 3 4 0")
+    tb.end(400000)
+    for s in streams(tb):
+        tb.cmd(f"GCUT {s} 1 10000")
+    cut_statistics(tb, 2 * frames, 2)
+
+
+def staircase(count, period, spacing=3):
+    """MAX_ITER of each frame so that frames dispatched spacing cycles apart stop together.
+
+    A frame dispatched k spacings after the first and running n iterations of
+    period cycles stops near spacing * k + period * n, so n falls by one every
+    period / spacing frames.
+    """
+    return [max(1, 8 - (spacing * k) // period) for k in range(count)]
+
+
+def t_turn_burst(tb, rounds=6):
+    """Frames that stop within a few cycles of each other on every core.
+
+    Rate 9/10 shortened by 16Z arrives one frame every three cycles. Early
+    termination is off, so each frame runs exactly MAX_ITER iterations
+    (entry e has MAX_ITER e + 1). First frames of two iterations follow
+    each other, then rounds whose MAX_ITER falls with the arrival so that
+    about 40 frames stop in one 16-cycle window, then every core is parked
+    while the buffer fills and unparked at once.
+    """
+    tb.open(0)
+    tb.load(0, 0, codes.load_code("a", "910", tb.z))
+    tb.close()
+    for s in streams(tb):
+        for e in range(8):
+            tb.entry(s, e, 0, 0, shorten=16 * tb.z, max_iter=e + 1)
+    commit_streams(tb)
+    tb.set_ctrl(False)
+    tb.history = False
+    for s in streams(tb):
+        tb.write(GOV_THR[s], 0)
+    tb.backpressure(100, 0, 0)
+    code = codes.load_code("a", "910", tb.z)
+    period = 4 * code.rows
+
+    tb.note("frames of two iterations back to back")
+    for p in range(tb.ports):
+        tb.hold(p)
+        for _ in range(120 // tb.ports):
+            tb.frame(p, 1, "awgn", 4.0)
+    for p in range(tb.ports):
+        tb.release(p)
+    for p in range(tb.ports):
+        tb.wait_sent(p)
+    for s in streams(tb):
+        tb.wait_out(s, 40000)
+
+    tb.note("stops aligned across every core")
+    for r in range(rounds):
+        counts = staircase(40 + 4 * (r % 3), period)
+        for p in range(tb.ports):
+            tb.hold(p)
+        for k, n in enumerate(counts):
+            port = k % tb.ports
+            tb.frame(port, n - 1, "awgn", 4.0)
+        for p in range(tb.ports):
+            tb.release(p)
+        for p in range(tb.ports):
+            tb.wait_sent(p)
+        if r % 2:
+            tb.idle(int(tb.rng.integers(0, 40)))
+        else:
+            for s in streams(tb):
+                tb.wait_out(s, 40000)
+
+    tb.note("every core unparked at once with the buffer full")
+    every = all_cores(tb)
+    tb.write(CORE_PARK, every)
+    tb.poll(CORE_STS, every, 0xFF, 4000)
+    for p in range(tb.ports):
+        tb.hold(p)
+        for _ in range(16 // tb.ports):
+            tb.frame(p, 1, "awgn", 4.0)
+        tb.release(p)
+    for p in range(tb.ports):
+        tb.wait_sent(p, 4000)
+    tb.cmd("LBUFSUM 16")
+    tb.write(CORE_PARK, 0)
+    tb.end(100000)
+    for s in streams(tb):
+        tb.cmd(f"LAT {s} 1000")
+
+
+def random_setup(tb):
+    """Rate 3/4 with early termination off and the governor off, so random LLRs hold a slot 8 iterations."""
+    tb.open(0)
+    tb.load(0, 0, codes.load_code("a", "34", tb.z))
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0)
+    commit_streams(tb)
+    tb.set_ctrl(False)
+    tb.history = False
+    for s in streams(tb):
+        tb.write(GOV_THR[s], 0)
+
+
+def t_park_staged(tb):
+    """Every core is parked while each of its slots runs a frame and its stage holds one more.
+
+    Frames of random LLRs at rate 3/4 run 8 iterations, about 330 cycles.
+    The first 4 x NUM_CORES fill the slots and the next NUM_CORES the load
+    stages, and 16 more wait in the buffer. Every core is then parked. The
+    staged frames must still run there, so 300 cycles later the slots'
+    first frames have stopped but no core may show parked. Exactly the
+    frames of the slots and stages are delivered while parked.
+    """
+    random_setup(tb)
+    tb.backpressure(100, 0, 0)
+    held = 5 * tb.cores
+    per_port = (held + 16) // tb.ports
+    for p in range(tb.ports):
+        tb.hold(p)
+        for _ in range(per_port):
+            tb.frame(p, 0, "random")
+    tb.cmd("GMARK")
+    for p in range(tb.ports):
+        tb.release(p)
+    for p in range(tb.ports):
+        tb.cmd(f"WAIT_SRC {p} {held // tb.ports} 20000")
+    tb.idle(30)
+    every = all_cores(tb)
+    tb.write(CORE_PARK, every)
+    tb.read(CORE_STS, every << 16, 0xFF00FF)
+    tb.idle(300)
+    tb.note("the staged frames still run")
+    tb.read(CORE_STS, every << 16, 0xFF00FF)
+    tb.cmd(f"PARKCHK 20 {every:x}")
+    tb.poll(CORE_STS, every, 0xFF, 4000)
+    tb.cmd(f"OUTSINCE 2 {held} {held}")
+    tb.cmd("LBUFSUM 16")
+    tb.idle(200)
+    tb.cmd(f"OUTSINCE 2 {held} {held}")
+    tb.write(CORE_PARK, 0)
+    tb.end(100000)
+    tb.read(CORE_STS, 0)
+
+
+def t_park_rotate(tb, frames=None, rounds=1):
+    """CORE_PARK set and cleared on every core in turn, on pairs and on all cores, under full load.
+
+    Rate 3/4 at the target point with a frame of random LLRs in every 16,
+    governor at its reset settings. A core parked under full load holds
+    frames once it has been unparked for 250 cycles, so it must read busy
+    and not parked right after the write, and parked once it has drained. A park bit cleared and set again before the
+    core drains leaves the core busy.
+    """
+    one_code(tb)
+    tb.backpressure(95, 0, 0)
+    every = all_cores(tb)
+    steps = rounds * (2 * tb.cores + 2)
+    frames = frames or 110 * steps
+    per_port = frames // tb.ports
+    for p in range(tb.ports):
+        tb.hold(p)
+        for i in range(per_port):
+            if i % 16 == 3:
+                tb.frame(p, 0, "random")
+            else:
+                tb.frame(p, 0, "awgn", TARGET_EBN0[tb.z])
+    for p in range(tb.ports):
+        tb.release(p)
+    tb.idle(600)
+    masks = []
+    for r in range(rounds):
+        masks += [1 << c for c in range(tb.cores)]
+        masks += [(3 << c) & every | (c == tb.cores - 1) for c in range(0, tb.cores, 1)]
+        masks += [every, every ^ (1 << r % tb.cores)]
+    for mask in masks:
+        tb.write(CORE_PARK, mask)
+        tb.read(CORE_STS, mask << 16, mask | mask << 16)
+        if bin(mask).count("1") == 1:
+            tb.write(CORE_PARK, 0)
+            tb.idle(int(tb.rng.integers(5, 30)))
+            tb.write(CORE_PARK, mask)
+            tb.read(CORE_STS, mask << 16, mask | mask << 16)
+        tb.cmd(f"PARKCHK {int(tb.rng.integers(2, 6))} {mask:x}")
+        tb.poll(CORE_STS, mask, 0xFF, 6000)
+        tb.cmd(f"PARKCHK 2 {mask:x}")
+        tb.write(CORE_PARK, 0)
+        tb.poll(CORE_STS, 0, 0xFF, 200)
+        # Unparked cores fill again before the next mask, which expects them busy
+        tb.idle(int(tb.rng.integers(250, 350)))
+    tb.end(200000)
+    tb.read(CORE_STS, 0)
+    tb.cmd("PARKSUM")
+
+
+def t_park_rotate_long(tb):
+    t_park_rotate(tb, rounds=6)
+
+
+def t_reset_staged(tb, rounds=4):
+    """Reset with every slot and stage busy or with many slots stopping, then traffic from the first cycle.
+
+    Even rounds fill the slots, the stages and the buffer with frames of
+    random LLRs (early termination off) and reset once the buffer is full.
+    Odd rounds reset within the burst of stops of a turn_burst round, while
+    frames sit in result stages and unload. Frames are offered from the
+    first cycle after each reset, meet an empty map and are dropped. The
+    code is then loaded again and a full-rate burst must decode bit-exact.
+    """
+    every = all_cores(tb)
+    code910 = codes.load_code("a", "910", tb.z)
+    period = 4 * code910.rows
+    for r in range(rounds):
+        tb.note(f"round {r}")
+        if r:
+            tb.reset(3)
+        if r % 2 == 0:
+            random_setup(tb)
+            tb.cmd("HOLD 1")
+            for p in range(tb.ports):
+                tb.hold(p)
+                for _ in range((6 * tb.cores + 24) // tb.ports):
+                    tb.frame(p, 0, "random")
+            for p in range(tb.ports):
+                tb.release(p)
+            tb.poll(LBUF_OCC, 16 << 16, 0x1F << 16, 20000)
+            tb.read(CORE_STS, every << 16, 0xFF << 16)
+            tb.idle(20)
+        else:
+            tb.open(0)
+            tb.load(0, 0, code910)
+            tb.close()
+            for s in streams(tb):
+                for e in range(8):
+                    tb.entry(s, e, 0, 0, shorten=16 * tb.z, max_iter=e + 1)
+            commit_streams(tb)
+            tb.set_ctrl(False)
+            tb.history = False
+            for s in streams(tb):
+                tb.write(GOV_THR[s], 0)
+            tb.backpressure(100, 0, 0)
+            for p in range(tb.ports):
+                tb.hold(p)
+            for k, n in enumerate(staircase(44, period)):
+                tb.frame(k % tb.ports, n - 1, "awgn", 4.0)
+            for p in range(tb.ports):
+                tb.release(p)
+            tb.idle(8 * period + 20 * r)
+        first = [tb.hold(p) for p in range(tb.ports)]
+        for p in range(tb.ports):
+            tb.release(p, first[p])
+        tb.reset(3)
+        tb.cmd("HOLD 0")
+        tb.backpressure(100, 0, 0)
+        tb.idle(2)
+        for p in range(tb.ports):
+            tb.cmd(f"FIRST {p}")
+        dropped = 3
+        for p in range(tb.ports):
+            for _ in range(dropped):
+                tb.frame(p, 0, "random", token=first[p])
+        for p in range(tb.ports):
+            tb.wait_sent(p)
+        for s in streams(tb):
+            tb.read(HDR_DROP[s], dropped)
+        for addr in (CORE_STS, ROB_OCC):
+            tb.read(addr, 0, 0xFF)
+        tb.read(LBUF_OCC, 0, 0x1F1F)
+
+        tb.note("traffic after the reset")
+        one_code(tb)
+        tb.backpressure(90, 0, 0)
+        for p in range(tb.ports):
+            tb.hold(p)
+            for i in range(60 // tb.ports):
+                if i % 10 == 5:
+                    tb.frame(p, 0, "random")
+                else:
+                    tb.frame(p, 0, "awgn", float(tb.rng.uniform(3.5, 5.0)))
+        for p in range(tb.ports):
+            tb.release(p)
+        for s in streams(tb):
+            tb.wait_out(s, 60000)
+    tb.end(100000)
+
+
 SCHED_TESTS = {
     "gov_load": t_gov_load,
     "gov_load_long": t_gov_load_long,
@@ -589,6 +1019,16 @@ SCHED_TESTS = {
     "reconfig_long": t_reconfig_long,
     "commit_full": t_commit_full,
     "mixed_core": t_mixed_core,
+    "gov_sink": t_gov_sink,
+    "gov_sink_long": t_gov_sink_long,
+    "gov_egress_stall": t_gov_egress_stall,
+    "gov_egress_stall_long": t_gov_egress_stall_long,
+    "gov_rx2_both": t_gov_rx2_both,
+    "turn_burst": t_turn_burst,
+    "park_staged": t_park_staged,
+    "park_rotate": t_park_rotate,
+    "park_rotate_long": t_park_rotate_long,
+    "reset_staged": t_reset_staged,
 }
 
 

@@ -134,12 +134,22 @@ toptb-run:
 # GOVERNOR, DISPATCH POLICY AND PARKING TESTS
 # These need the governor, weighted round robin and reserves. Each list less
 # its known failures runs ahead of toptb-test.
-TOPTB_SCHED16_TESTS := gov_load gov_overload gov_stall park_oldest park_all reconfig commit_full
+TOPTB_SCHED16_TESTS := gov_load gov_overload gov_stall park_oldest park_all reconfig commit_full \
+  gov_sink gov_egress_stall turn_burst park_staged park_rotate reset_staged
 TOPTB_SCHED_TRX_ONLY := gov_inflight
-TOPTB_SCHED_RX2_ONLY := gov_rx2_mix wrr_share rsv_park mixed_core
+TOPTB_SCHED_RX2_ONLY := gov_rx2_mix wrr_share rsv_park mixed_core gov_rx2_both
 TOPTB_SCHED64_TESTS := gov_load
-TOPTB_SCHED_TRX16_FAIL ?=
-TOPTB_SCHED_RX216_FAIL ?=
+# Slot turnover tests that fail on the design without load and result stages
+# park_staged: a parked core drains once its slots stop, with no staged frame
+# left to run, so CORE_STS shows it parked 300 cycles after the park and only
+# 4 x NUM_CORES frames leave.
+# gov_egress_stall: the governor steps right after an egress stall ends,
+# while the cores are still empty.
+# gov_sink (RX2): with the egress ready one cycle in three, stream 1 steps to
+# limit 6 although the egress, not the cores, holds the frames back.
+TOPTB_TURNOVER_FAIL := park_staged gov_egress_stall
+TOPTB_SCHED_TRX16_FAIL ?= $(TOPTB_TURNOVER_FAIL)
+TOPTB_SCHED_RX216_FAIL ?= $(TOPTB_TURNOVER_FAIL) gov_sink
 TOPTB_SCHED_TRX64_FAIL ?=
 TOPTB_SCHED_RX264_FAIL ?=
 TOPTB_SCHED_TRX16 = $(filter-out $(TOPTB_SCHED_TRX16_FAIL),$(TOPTB_SCHED16_TESTS) \
@@ -167,3 +177,24 @@ toptb-sched-known-fail: toptb-bins
 toptb-gov:
 	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z64)
 	$(TOPTB_RUN) --run trx_z64 gov_load_long
+
+# SLOT TURNOVER RUNS OUTSIDE CI
+# The reconfiguration run at Z = 64 on both builds, one Z = 64 build at a time,
+# and longer variants of the slot turnover tests
+TOPTB_TURNOVER_LONG16 := gov_egress_stall_long park_rotate_long
+TOPTB_TURNOVER_LONG64 := gov_sink_long
+
+.PHONY: toptb-reconfig toptb-turnover-long
+
+toptb-long: toptb-reconfig toptb-turnover-long
+
+toptb-reconfig:
+	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z64)
+	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,rx2_z64)
+	$(TOPTB_RUN) --run trx_z64,rx2_z64 reconfig_long
+
+toptb-turnover-long:
+	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z16)
+	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,rx2_z16)
+	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z64)
+	$(TOPTB_RUN) --run trx_z16,rx2_z16 $(TOPTB_TURNOVER_LONG16) --run trx_z64 $(TOPTB_TURNOVER_LONG64)
