@@ -556,6 +556,9 @@ gov_overload    Every port at the overload point. At least one frame of
                 iterations and matches the model at its reported count. In
                 RX2 the thresholds are 4, 6, 8 and 10, because the two
                 streams share 16 slots and only one of them can hold 9.
+                GOV_STS must read a limit below 8 for every stream in 100
+                reads, and FRAMES and GOV_CUT of every statistics set must
+                equal the bench's counts of the egress.
 gov_inflight    TRX only. Every core slot takes a frame of random LLRs (early
                 termination off, MAX_ITER 8) and one more frame waits for a
                 slot. A GOV_THR write then enables step 0 with a threshold
@@ -605,7 +608,14 @@ reconfig        Rate 9/10, early termination off, MAX_ITER 8, back to back,
                 core in turn is parked and unparked. Every frame must be
                 bit-exact and in order, and every latency within 400
                 cycles.
-reconfig_long   reconfig with 300 commits (not in CI).
+                In TRX the encoder stream commits too, every third
+                encoder frame: its frames go in groups of three released
+                every other decoder commit, and its commit bit goes with
+                the decoder's COMMIT write while its input is between
+                groups. Every coded frame must match the model's encoding
+                with the code of its group.
+reconfig_long   reconfig with 300 commits (not in CI, ``make
+                toptb-reconfig`` at Z = 64 on both builds).
 commit_full     With the governor off and the egress held, frames of random
                 LLRs fill every core slot and the buffer. A commit to a code in the other bank
                 then lands at once, COMMIT_STS shows the old bank
@@ -623,11 +633,95 @@ Parking every core at once breaks the 400-cycle latency bound by design, so
 ``reconfig`` parks one core at a time, and ``park_all`` covers parking every
 core under load.
 
+Slot turnover
+~~~~~~~~~~~~~
+
+Each core has a load stage and a result stage beside its slots. The tests
+below cover the governor's entry rule, stops on many cores at once, parking
+with a staged frame and reset with every stage busy. Every frame is checked
+in order and bit-exact, and a cut frame at its reported iteration count.
+
+=====================  ====================================================
+Test                   Stimulus and checks
+=====================  ====================================================
+gov_sink               Rate 3/4 at the target point, 600 frames at full
+                       rate, the egress ready one cycle in three (a frame
+                       of two beats every six cycles), so the egress is
+                       the bottleneck. ROB_OCC and LBUF_OCC must peak at
+                       72 and 16, GOV_STS must read 8 for every stream in
+                       each of 100 reads, no frame may carry the cut flag,
+                       and FRAMES and GOV_CUT of every statistics set must
+                       equal the bench's counts. In RX2 the thresholds are
+                       4, 6, 8 and 10, so each stream's half of the buffer
+                       crosses every step.
+gov_sink_long          gov_sink with 2,000 frames at Z = 64 on TRX (not in
+                       CI).
+gov_egress_stall       Rate 3/4 at about 3.0 model iterations (4.0 dB at
+                       Z = 16, 4.2 dB at Z = 64), 600 frames at full rate,
+                       egress stalls of 2,000 and 1,000 cycles. GOV_STS
+                       must read 8 through each stall and in 40 reads over
+                       about 500 cycles after its release, when the buffer
+                       is full and the cores are empty. At the end of each
+                       stall ROB_OCC must read 72 and no core busy. No
+                       frame may be cut. RX2 thresholds as in gov_sink.
+gov_egress_stall_long  With 2,000 frames and stalls of 3,000, 600, 2,000
+                       and 300 cycles (not in CI).
+gov_rx2_both           RX2: both ports below the overload point (3.0 and
+                       2.8 dB at Z = 16), thresholds 4, 6, 8 and 10. Each
+                       stream must read a limit below 8 in 300 reads of
+                       GOV_STS and have frames cut, and GOV_CUT must match.
+turn_burst             Rate 9/10 shortened by 16Z, one frame every three
+                       cycles, early termination and governor off, entry e
+                       with MAX_ITER e + 1. First 120 frames of two
+                       iterations, then six rounds of 40 to 44 frames whose
+                       MAX_ITER falls from 8 to 1 as they arrive, so that
+                       the frames of every slot and stage stop within one
+                       16-cycle window, then every core parked while 16
+                       frames fill the buffer and unparked at once.
+park_staged            Frames of random LLRs at rate 3/4 (early termination
+                       and governor off, about 330 cycles each). Once
+                       5 x NUM_CORES frames are sent, one for every slot and
+                       load stage, every core is parked with 16 frames in
+                       the buffer. CORE_STS must show every core busy and
+                       none parked right after the write and 300 cycles
+                       later, when only the staged frames can still run,
+                       then every core parked, with exactly 5 x NUM_CORES
+                       frames delivered and 16 buffer slots held.
+park_rotate            The target point with one frame of random LLRs in
+                       16, full load, governor at its reset settings.
+                       CORE_PARK takes every single core, every adjacent
+                       pair, all cores and all but one, and a single
+                       core's bit is also cleared and set again before it
+                       drains. Right after each write the parked cores
+                       must read busy and not parked, then parked once
+                       drained, and never parked outside the mask or while
+                       busy.
+park_rotate_long       Six rounds of these masks (not in CI).
+reset_staged           Four rounds, each after a reset. Even rounds fill
+                       every slot, stage and buffer slot with frames of
+                       random LLRs, the egress held, and reset. Odd rounds
+                       reset inside the burst of stops of a turn_burst
+                       round, when result stages are full. Three frames
+                       are offered from the first cycle after each reset,
+                       must be taken in that cycle and dropped for the
+                       empty map (HDR_DROP), CORE_STS, ROB_OCC and
+                       LBUF_OCC must read 0, and 60 frames decode after the
+                       code is loaded again.
+=====================  ====================================================
+
+``gov_load`` and ``gov_load_long`` measure the governor target itself, and
+``gov_overload`` checks that full load beyond the cores' capacity is still
+cut. ``reconfig`` and ``reconfig_long`` keep their latency bound of 400
+cycles at rate 9/10 with eight iterations while each core in turn is parked.
+
 Running
 ~~~~~~~
 
 ``make toptb-sched`` runs these lists less their known failures, and
 ``toptb-test`` runs it first. ``make toptb-gov`` runs ``gov_load_long``.
+``make toptb-reconfig`` runs ``reconfig_long`` at Z = 64 on both builds,
+and ``make toptb-turnover-long`` the long slot turnover variants. Both are
+part of ``toptb-long`` and outside CI.
 The known failures run with ``toptb-known-fail`` and are listed in
 ``dv/top/top.mk`` (``TOPTB_SCHED_TRX16_FAIL`` and so on) with their reasons.
 
@@ -677,7 +771,24 @@ reconfig       TRX       No TREADY low cycle, latency at most 170 cycles
 Known failures of these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-No test of these lists is a known failure. ``gov_load_long`` (the governor
-target, outside CI) fails at Z = 64 on TRX. The 2,000 frames at 3.95 dB pass
-with no TREADY low cycle, but 174 of them (8.70%) are cut, against fewer than
-1%, with the reset values of GOV_THR and GOV_LIM.
+The slot turnover tests were written for cores with load and result stages.
+We ran them at Z = 16 on both builds on the design without stages, and three
+of them fail there. They are listed in ``TOPTB_TURNOVER_FAIL`` (and
+``gov_sink`` in ``TOPTB_SCHED_RX216_FAIL``) of ``dv/top/top.mk``, so
+``toptb-known-fail`` runs them and CI does not.
+
+- ``park_staged``: with no load stage, a parked core holds only its four
+  slots. It drains as they stop, so CORE_STS shows every core parked 300
+  cycles after the park, and 4 x NUM_CORES frames (32) leave instead of 40.
+- ``gov_egress_stall``: GOV_STS reads limits of 6 and 4 from the first read
+  after the 2,000-cycle stall ends, while the cores are still empty. No frame
+  was cut in TRX, because the limit rose again before a frame reached it.
+- ``gov_sink`` in RX2: with the egress ready one cycle in three, stream 1
+  reads a limit of 6, although the cores are idle and the egress holds the
+  frames back. In TRX it passes, with no cut and a limit of 8 in all 100
+  reads.
+
+``gov_load_long`` (the governor target, outside CI) fails at Z = 64 on TRX.
+The 2,000 frames at 3.95 dB pass with no TREADY low cycle, but 174 of them
+(8.70%) are cut, against fewer than 1%, with the reset values of GOV_THR and
+GOV_LIM.

@@ -78,6 +78,7 @@ make coverage    # line and branch coverage of the RTL and the cover points
 make model       # accuracy of the fixed-point model (outside CI)
 make toptb-long  # long throughput runs (outside CI)
 make toptb-gov   # the governor target at Z = 64 (outside CI)
+make toptb-reconfig  # commits and parking under full load, Z = 64, both builds (outside CI)
 make synth       # core and top timing at Z = 64 (outside CI, hours)
 ```
 
