@@ -172,8 +172,8 @@ def boundaries_after(rel_low, rel_high, layers):
 def t_gov_inflight(tb):
     """A limit lowered by a GOV_THR write reaches frames already in the cores.
 
-    Every core slot takes a frame of random LLRs (early termination off,
-    MAX_ITER 8) and one more frame waits in the buffer for a slot. The step
+    Every core slot and load stage takes a frame of random LLRs (early
+    termination off, MAX_ITER 8) and one more frame waits in the buffer. The step
     is then enabled with a threshold of 1. A frame whose stopping point is
     clear from its timing must stop exactly there.
     """
@@ -186,13 +186,16 @@ def t_gov_inflight(tb):
     tb.write(GOV_THR[0], 0)
     tb.backpressure(100, 0, 0)
     checked = 0
-    for limit, idle in ((2, 150), (5, 60)):
+    # The staged frames arrive after the slots' frames, so the step comes
+    # that much earlier after the last LLR
+    staged = spacing * tb.cores
+    for limit, idle in ((2, 150 - staged), (5, 60 - staged)):
         tb.hold(0)
         # Seen from the last LLR of the waiting frame, the write lands 2 to 4
         # cycles after the idle and the limit reaches the cores within three more
         change = (idle + 2, idle + 8)
         for k in range(slots):
-            behind = spacing * (slots - k)
+            behind = spacing * (slots + tb.cores - k)
             firsts = boundaries_after(change[0] + behind, change[1] + behind, code.rows)
             stops = {min(8, max(n, limit, 2)) for n in firsts}
             if len(stops) > 1:
@@ -201,7 +204,8 @@ def t_gov_inflight(tb):
                 n = min(firsts)
                 frame_with_limit(tb, 0, 0, [8] * (n - 1) + [limit])
                 checked += 1
-        tb.frame(0, 0, "random")
+        for _ in range(tb.cores + 1):
+            tb.frame(0, 0, "random")
         tb.release(0)
         tb.wait_sent(0)
         tb.write(GOV_LIM[0], gov_lim(l0=limit))
@@ -854,7 +858,7 @@ def t_park_staged(tb):
     tb.read(CORE_STS, every << 16, 0xFF00FF)
     tb.cmd(f"PARKCHK 20 {every:x}")
     tb.poll(CORE_STS, every, 0xFF, 4000)
-    tb.cmd(f"OUTSINCE 2 {held} {held}")
+    # The last results may still be in the ROB when the cores read parked
     tb.cmd("LBUFSUM 16")
     tb.idle(200)
     tb.cmd(f"OUTSINCE 2 {held} {held}")
