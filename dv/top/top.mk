@@ -52,10 +52,13 @@ TOPTB_LONG16_TESTS ?= park_toggle_long reset_busy_long
 TOPTB_INIT ?= 2
 
 TOPTB_SVA := $(addprefix $(TOPTB_ROOT)/dv/formal/,btn_top_sva.sv btn_ctab_sva.sv btn_core_sva.sv \
-  btn_stat_sva.sv btn_lbuf_record.sv btn_lbuf_sva.sv btn_csr_sva.sv btn_sva_bind.sv)
+  btn_stat_sva.sv btn_lbuf_record.sv btn_lbuf_sva.sv btn_csr_sva.sv btn_ing_record.sv btn_ing_sva.sv \
+  btn_gov_sva.sv btn_sva_bind.sv)
+# The encoder checks go into TRX builds only, because RX2 has no encoder
+TOPTB_ENC_SVA := $(addprefix $(TOPTB_ROOT)/dv/formal/,btn_enc_record.sv btn_enc_sva.sv btn_enc_bind.sv)
 TOPTB_SVA += $(addprefix $(TOPTB_ROOT)/dv/top/,btn_turn_pkg.sv btn_turn_mon.sv btn_turn_bind.sv)
 TOPTB_SOURCES := $(wildcard $(TOPTB_ROOT)/rtl/*.sv $(TOPTB_ROOT)/rtl/macros/*.sv) $(wildcard $(TOPTB_ROOT)/rtl/*.f) \
-  $(TOPTB_ROOT)/dv/top/btn_tb_pkg.sv $(TOPTB_ROOT)/dv/top/btn_top_tb.sv $(TOPTB_SVA)
+  $(TOPTB_ROOT)/dv/top/btn_tb_pkg.sv $(TOPTB_ROOT)/dv/top/btn_top_tb.sv $(TOPTB_SVA) $(TOPTB_ENC_SVA)
 # Verilator compiles the model's hot code at -Os. At -O1 the core's large files
 # compile in about half the time, and the tests run no slower.
 TOPTB_OPT ?= -O1
@@ -101,7 +104,8 @@ $(TOPTB_OUT)/%/obj/btn_top_tb: $(TOPTB_SOURCES) $(TOPTB_COV_SOURCES) $(TOPTB_OUT
 	cd $(TOPTB_ROOT) && $(VERILATOR) $(TOPTB_FLAGS) -GZ=$(toptb_z) \
 	  -GNUM_CORES=$(toptb_cores) $(if $(filter rx2,$(toptb_build)),-DTB_RX2) \
 	  -F rtl/btn_$(toptb_build).f dv/top/btn_tb_pkg.sv dv/top/btn_top_tb.sv $(TOPTB_SVA) \
-	  $(toptb_cov) --Mdir $(TOPTB_OUT)/$*/obj -o btn_top_tb > $(TOPTB_OUT)/$*/build.log 2>&1 || \
+	  $(if $(filter trx,$(toptb_build)),$(TOPTB_ENC_SVA)) $(toptb_cov) \
+	  --Mdir $(TOPTB_OUT)/$*/obj -o btn_top_tb > $(TOPTB_OUT)/$*/build.log 2>&1 || \
 	  (tail -40 $(TOPTB_OUT)/$*/build.log; exit 1)
 
 .PHONY: FORCE
@@ -137,7 +141,7 @@ toptb-run:
 # its known failures runs ahead of toptb-test.
 TOPTB_SCHED16_TESTS := gov_load gov_overload gov_stall park_oldest park_all reconfig commit_full \
   gov_sink gov_egress_stall turn_burst park_staged park_rotate reset_staged
-TOPTB_SCHED_TRX_ONLY := gov_inflight
+TOPTB_SCHED_TRX_ONLY := gov_inflight gov_hyst
 TOPTB_SCHED_RX2_ONLY := gov_rx2_mix wrr_share rsv_park mixed_core gov_rx2_both
 TOPTB_SCHED64_TESTS := gov_load
 # Slot turnover tests that fail on the design without load and result stages

@@ -114,9 +114,9 @@ customer's figures and are not adjusted to results.
 | Encoder throughput, rate 9/10, no shortening, source at three beats every five cycles | one coded beat every cycle, TREADY high for 2,000 frames | 5.00 cycles a frame over 2,000 frames at Z = 16 and 400 at Z = 64, TREADY low for 0 cycles | `make enc-test` |
 | Decoder and encoder at full load together, TRX rate 3/4, one bank, 300 frames each way | no stall on either side | LLR TREADY and encoder TREADY low for 0 cycles, no idle cycle on the coded output | `make enc-test` (duplex) |
 | Statistics update rate: every input port ending a frame in about four cycles of five with stalls and aborts, a one-beat egress frame every cycle, an encoder frame every three cycles, snapshots | no lost update | 4,576 counter reads a seed (832 under the worst load) equal to an independent Python model, up to 4 counter words written in one cycle, 3,084 updates of the same word in consecutive cycles (TRX seed 1), 3 seeds per build | `make stat-test` |
-| Formal proofs at Z = 4: ROB order and release, dispatcher order and bank use, code-table bank safety and commit landing, core completion bound, LLR buffer order and slot ownership (4 slots), no lost statistics update (4 entries), register block error counters and STAT read wait states (with the statistics unit at the product size); at the product size: statistics event capture, snapshot interval and windowed mean | proved, every run decided | 15 of 15 proved (k-induction or PDR), 410 s of proof time in all within the CI run. The core proof now counts from slot entry and adds the stage and result-stage waits, and was run on its own since: proved by k-induction at depth 6 in 105 s (`make formal-core`) | `make formal` |
+| Formal proofs at Z = 4: ROB order and release, dispatcher order and bank use, code-table bank safety and commit landing, core completion bound, LLR buffer order and slot ownership (4 slots), ingress header references, slot takes, word order and frame completion (4 slots), encoder frame order and bank release (2 codes), no lost statistics update (4 entries), register block error counters and STAT read wait states (with the statistics unit at the product size); at the product size: governor limit range, step entry and return to 8, statistics event capture, snapshot interval and windowed mean | proved, every run decided | 20 of 20 proved (k-induction or PDR). With `-j2` at a load average near 20: 9 min 12 s, 1,044 s of proof time, of which the ingress, governor and encoder runs took 57 s | `make formal` |
 | Code coverage of the RTL: the line and branch totals that `verilator_coverage` prints for the points of `rtl/` after the exclusions of `dv/coverage/exclusions.txt`, each source point counted once over the Z = 16 top-level and unit runs | 90% of lines and of branches, every cover point of the test plan | 540 of 540 line points, 768 of 768 branch points (100%), 29 of 29 cover points hit. Without the exclusions 99.0% of lines and 99.3% of branches | `make coverage` |
-| Mutants in CI, 36 planted one-line faults: the 30 first drawn (three of them replaced after their lines were removed), 3 for the encoder and 3 for the statistics | every fault caught, proved equivalent or waived with a reason | 33 caught, row 25 proved equivalent by eqy (Z = 4, two slots, submodules as black boxes, sby on the 8 of 105 partitions that differ, 42 s), row 34 proved equivalent from reset by a SymbiYosys miter and counted as a waiver, row 19 waived (not visible at the ports). 36 rows in 453 s within the CI run. After the load and result stages were added, the core rows 11, 12, 18, 21, 23, 29 and 30 were killed again and row 25 proved equivalent again, in one run of those rows on their own (`dv/mutants/mutate.py run --only`, 660 s) Row 27 was replaced by row 39 after its dispatcher line was removed | `make mutants` |
+| Mutants in CI, 40 planted one-line faults: the 30 first drawn (two of them replaced after their lines were removed), 3 for the encoder, 3 for the statistics and 4 for the governor | every fault caught, proved equivalent or waived with a reason | 37 caught, rows 19 and 34 waived (not visible at the ports). Row 25's eqy proof (Z = 4, two slots, submodules as black boxes) ran past its 600 s limit with 92 of 105 partitions proved, so the target failed. 40 rows in 2,780 s, two at a time. Missed, see known issues | `make mutants` |
 | Frame-path units at Z = 64 (dispatcher, ROB, code table, registers), RAMs as timed black boxes, on an earlier revision without the governor, dispatch policy and new registers | 2.5 ns | no negative slack, worst 645 ps (an input-to-output path of the dispatcher) | `make synth-units` |
 | Dispatcher and ROB at Z = 64 on their own after the load and result stages were added, RAMs on macros, ASAP7 slow corner, before placement | 2.5 ns | worst slack 814.7 ps (dispatcher, RX2), 834.8 ps (ROB, TRX). The core choice tree arrives at 998.5 ps | `make synth-units` |
 | Units at Z = 64 on their own, RAMs on macros, ASAP7 slow corner, before placement: statistics, register block, encoder, governor, ingress, LLR buffer | 2.5 ns | worst slack 961.7 ps (statistics), 675.2 ps (registers), 396.7 ps (encoder), 1,138.5 ps (governor), 384.1 ps (ingress, TRX), 116.0 ps (LLR buffer, RX2, after the write addresses were formed ahead of the port grant; -94.0 ps before) | `make synth-units` |
@@ -126,9 +126,11 @@ customer's figures and are not adjusted to results.
 Features not built yet:
 
 - Layout (`make pnr`).
-- The formal proofs cover the ROB, dispatcher, code table, core, LLR buffer,
-  statistics unit and register block on their own, not the ingress, the
-  governor or the encoder. The register block proof leaves the code-table
+- The formal proofs cover each unit on its own. The encoder proof shows
+  frame order and bank releases but not that every accepted frame leaves
+  the encoder, which its simulation twin checks. The ingress proof relies on
+  the abort look-ahead and the MCS entry range checks of the register block,
+  which no proof covers. The register block proof leaves the code-table
   acknowledge free, so the wait states of a code-table access are not
   proven.
 - A STAT_SNAP write and an ING_ABORT write cannot share an APB access cycle
@@ -173,6 +175,11 @@ Targets missed or not measured:
   this 8-core machine (27 min 32 s and about 215 CPU minutes before the
   simulators' hot code was compiled at `-O1` instead of Verilator's `-Os`).
   The CI machine has run the same stages more slowly.
+- Mutants: row 25 is equivalent by eqy, but its proof takes about as long
+  as the 600 s limit of a row on a loaded machine. It ran past the limit in
+  `make mutants` (92 of 105 partitions proved, none failed), which fails
+  the target, and was proved in 432 s when run on its own. The eqy settings
+  we tried do not shorten it enough (see [doc/mutants.rst](doc/mutants.rst)).
 - Plain `assign` statements carry no Verilator line or branch point, so the
   logic they hold (most of the 495 `assign` statements in `rtl/`) is outside
   the coverage figure. Only a conditional operator in one is counted, as a
@@ -204,13 +211,9 @@ Weaknesses found by review:
   iteration boundary assumes the plan's one layer every four cycles.
 - At Z = 4 some information lengths are not whole bytes, so TKEEP rounds the
   last partial byte up.
-- The mutant of the core's phase counter direction is waived. The
-  statistics mutant that changes a reset value (row 34) is proved equivalent
-  by a miter of our own on SymbiYosys, not by eqy or mcy, so it is counted as
-  the second waiver. The saturation compare of row 25 is proved by eqy at
-  Z = 4 with two slots only. eqy's sby strategy proves the partitions whose
-  gold and gate netlists differ, and the others pass on our own comparison
-  of the two netlists (see [doc/mutants.rst](doc/mutants.rst)).
-- The reset miter of `dv/mutants/miter.py` stops with a multiple-driver error
-  on `btn_csr`, where some registers take the name of an output port, so a
-  reset-value mutant there could not be proved with it.
+- Two mutants are waived: the core's phase counter direction (row 19) and
+  a reset value in the statistics unit (row 34). eqy cannot prove a changed
+  reset value, so the argument that row 34 cannot be seen is written in
+  [doc/mutants.rst](doc/mutants.rst) and no tool checks it.
+- The eqy proof of the saturation compare (row 25) holds at Z = 4 with two
+  slots only.
