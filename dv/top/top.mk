@@ -144,17 +144,8 @@ TOPTB_SCHED16_TESTS := gov_load gov_overload gov_stall park_oldest park_all reco
 TOPTB_SCHED_TRX_ONLY := gov_inflight gov_hyst
 TOPTB_SCHED_RX2_ONLY := gov_rx2_mix wrr_share rsv_park mixed_core gov_rx2_both
 TOPTB_SCHED64_TESTS := gov_load
-# Slot turnover tests that fail on the design without load and result stages
-# park_staged: a parked core drains once its slots stop, with no staged frame
-# left to run, so CORE_STS shows it parked 300 cycles after the park and only
-# 4 x NUM_CORES frames leave.
-# gov_egress_stall: the governor steps right after an egress stall ends,
-# while the cores are still empty.
-# gov_sink (RX2): with the egress ready one cycle in three, stream 1 steps to
-# limit 6 although the egress, not the cores, holds the frames back.
-TOPTB_TURNOVER_FAIL := park_staged gov_egress_stall
-TOPTB_SCHED_TRX16_FAIL ?= $(TOPTB_TURNOVER_FAIL)
-TOPTB_SCHED_RX216_FAIL ?= $(TOPTB_TURNOVER_FAIL) gov_sink
+TOPTB_SCHED_TRX16_FAIL ?=
+TOPTB_SCHED_RX216_FAIL ?=
 TOPTB_SCHED_TRX64_FAIL ?=
 TOPTB_SCHED_RX264_FAIL ?=
 TOPTB_SCHED_TRX16 = $(filter-out $(TOPTB_SCHED_TRX16_FAIL),$(TOPTB_SCHED16_TESTS) \
