@@ -498,6 +498,7 @@ def t_reconfig(tb, commits=60, park_every=6):
         for p in range(tb.ports):
             for _ in range(3):
                 tb.frame(p, 0, "awgn", 4.0)
+    tb.cmd("GMARK")
     for p in range(tb.ports):
         tb.release(p)
 
@@ -525,7 +526,9 @@ def t_reconfig(tb, commits=60, park_every=6):
     tb.end(100000)
     for p in range(tb.ports):
         tb.cmd(f"TPUT {p} 1000000")
+    # Every frame runs its eight iterations, so the governor must not step with one core parked
     for s in streams(tb):
+        tb.cmd(f"GCUT {s} 0 0")
         tb.cmd(f"LAT {s} 400")
 
 
