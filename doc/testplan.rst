@@ -613,7 +613,9 @@ reconfig        Rate 9/10, early termination off, MAX_ITER 8, back to back,
                 every other decoder commit, and its commit bit goes with
                 the decoder's COMMIT write while its input is between
                 groups. Every coded frame must match the model's encoding
-                with the code of its group.
+                with the code of its group. No frame may be cut, because
+                the budget carries rate 9/10 at eight iterations with one
+                core parked.
 reconfig_long   reconfig with 300 commits (not in CI, ``make
                 toptb-reconfig`` at Z = 64 on both builds).
 commit_full     With the governor off and the egress held, frames of random
@@ -768,6 +770,47 @@ reconfig       RX2       No TREADY low cycle, latency at most 194 and 198
 reconfig       TRX       No TREADY low cycle, latency at most 170 cycles
 =============  ========  ====================================================
 
+Slot turnover results
+~~~~~~~~~~~~~~~~~~~~~
+
+We ran the slot turnover tests and the extended ``reconfig`` and
+``gov_overload`` at Z = 16 on both builds with ``make -f dv/top/top.mk
+toptb-run``, and ``reconfig_long`` and ``gov_sink_long`` on TRX at Z = 64,
+on the design without load and result stages. Every other test of the lists
+above passed again with the extended bench.
+
+=================  ========  ================================================
+Test               Build     Figures
+=================  ========  ================================================
+gov_sink           TRX       600 frames, model mean 3.27 iterations, no cut,
+                             limit 8 in all 100 reads
+gov_sink_long      TRX Z64   2,000 frames, model mean 3.47 iterations, no
+                             cut, limit 8 in all 333 reads
+gov_rx2_both       RX2       Model means 5.01 and 5.43 iterations, 183 and
+                             233 of 300 frames cut, lowest limit 3 on both
+gov_overload       TRX       182 of 300 frames cut, lowest limit 6
+gov_overload       RX2       138 and 217 of 300 frames cut, lowest limits 4
+                             and 3
+turn_burst         TRX       400 frames, latency at most 218 cycles
+turn_burst         RX2       200 and 200 frames, latency at most 231 and 228
+                             cycles
+park_rotate        TRX       1,980 frames, every core seen parked
+park_rotate        RX2       990 and 990 frames, every core seen parked
+reset_staged       TRX       245 frames after four resets
+reset_staged       RX2       123 and 122 frames after four resets
+reconfig           TRX       183 frames, 60 decoder and 30 encoder commits,
+                             93 coded frames, latency at most 163 cycles
+reconfig           RX2       183 and 183 frames, 60 commits on each stream,
+                             latency at most 194 and 198 cycles
+=================  ========  ================================================
+
+On a copy of the tree with row 28 of ``dv/mutants/table.csv`` applied (the
+completion arbiter of the ROB's unload grants a core that is not done),
+``turn_burst`` and ``reset_staged`` fail on TRX at Z = 16, both stopped by an
+assertion of ``btn_rob_unload``. Row 13 (a dispatcher register reset to 1)
+stops both tests in the first cycles after power-on, which shows nothing
+about them in particular.
+
 Known failures of these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -787,6 +830,12 @@ of them fail there. They are listed in ``TOPTB_TURNOVER_FAIL`` (and
   reads a limit of 6, although the cores are idle and the egress holds the
   frames back. In TRX it passes, with no cut and a limit of 8 in all 100
   reads.
+
+``reconfig_long`` fails at Z = 64 on TRX on the same design (``make
+toptb-reconfig``). From frame 247 on, frames stop after six or seven
+iterations. With one core parked, the 28 slots left cannot carry rate 9/10
+at eight iterations on this design, so the buffer fills and the governor
+steps. The run stopped at 20 errors, so its latency was not reported.
 
 ``gov_load_long`` (the governor target, outside CI) fails at Z = 64 on TRX.
 The 2,000 frames at 3.95 dB pass with no TREADY low cycle, but 174 of them
