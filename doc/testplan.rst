@@ -775,8 +775,8 @@ Slot turnover results
 
 We ran the slot turnover tests and the extended ``reconfig`` and
 ``gov_overload`` at Z = 16 on both builds with ``make -f dv/top/top.mk
-toptb-run``, and ``reconfig_long`` and ``gov_sink_long`` on TRX at Z = 64,
-on the design without load and result stages. Every other test of the lists
+toptb-run``, and ``reconfig``, ``reconfig_long`` and ``gov_sink_long`` on TRX
+at Z = 64, on the design without load and result stages. Every other test of the lists
 above passed again with the extended bench.
 
 =================  ========  ================================================
@@ -802,6 +802,8 @@ reconfig           TRX       183 frames, 60 decoder and 30 encoder commits,
                              93 coded frames, latency at most 163 cycles
 reconfig           RX2       183 and 183 frames, 60 commits on each stream,
                              latency at most 194 and 198 cycles
+reconfig           TRX Z64   As at Z = 16: 183 frames, 60 and 30 commits, 93
+                             coded frames, latency at most 163 cycles
 =================  ========  ================================================
 
 On a copy of the tree with row 28 of ``dv/mutants/table.csv`` applied (the
