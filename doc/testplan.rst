@@ -775,8 +775,9 @@ Slot turnover results
 
 We ran the slot turnover tests and the extended ``reconfig`` and
 ``gov_overload`` at Z = 16 on both builds with ``make -f dv/top/top.mk
-toptb-run``, and ``reconfig``, ``reconfig_long`` and ``gov_sink_long`` on TRX
-at Z = 64, on the design without load and result stages. Every other test of the lists
+toptb-run``, ``reconfig`` and ``reconfig_long`` at Z = 64 on both builds, and
+``gov_sink_long`` on TRX at Z = 64, on the design without load and result
+stages. Every other test of the lists
 above passed again with the extended bench.
 
 =================  ========  ================================================
@@ -804,6 +805,8 @@ reconfig           RX2       183 and 183 frames, 60 commits on each stream,
                              latency at most 194 and 198 cycles
 reconfig           TRX Z64   As at Z = 16: 183 frames, 60 and 30 commits, 93
                              coded frames, latency at most 163 cycles
+reconfig           RX2 Z64   As at Z = 16: 183 and 183 frames, latency at
+                             most 194 and 198 cycles
 =================  ========  ================================================
 
 On a copy of the tree with row 28 of ``dv/mutants/table.csv`` applied (the
@@ -833,11 +836,14 @@ of them fail there. They are listed in ``TOPTB_TURNOVER_FAIL`` (and
   frames back. In TRX it passes, with no cut and a limit of 8 in all 100
   reads.
 
-``reconfig_long`` fails at Z = 64 on TRX on the same design (``make
-toptb-reconfig``). From frame 247 on, frames stop after six or seven
-iterations. With one core parked, the 28 slots left cannot carry rate 9/10
-at eight iterations on this design, so the buffer fills and the governor
-steps. The run stopped at 20 errors, so its latency was not reported.
+``reconfig_long`` fails at Z = 64 on both builds on the same design (``make
+toptb-reconfig``). From frame 247 of stream 0 in TRX and frame 150 of stream 1
+in RX2 on, frames stop after six or seven iterations. With one core parked,
+the 28 slots left cannot carry rate 9/10 at eight iterations on this design,
+so the buffer fills and the governor steps. Each run stopped at 20 errors, so
+its latency was not reported. ``gov_egress_stall_long`` fails on TRX at Z = 16
+for the reason given above for ``gov_egress_stall``, with a limit of 6 after
+the stalls of 3,000 and 600 cycles.
 
 ``gov_load_long`` (the governor target, outside CI) fails at Z = 64 on TRX.
 The 2,000 frames at 3.95 dB pass with no TREADY low cycle, but 174 of them
