@@ -775,9 +775,10 @@ Slot turnover results
 
 We ran the slot turnover tests and the extended ``reconfig`` and
 ``gov_overload`` at Z = 16 on both builds with ``make -f dv/top/top.mk
-toptb-run``, ``reconfig`` and ``reconfig_long`` at Z = 64 on both builds, and
-``gov_sink_long`` on TRX at Z = 64, on the design without load and result
-stages. Every other test of the lists
+toptb-run``, ``reconfig`` and ``reconfig_long`` at Z = 64 on both builds,
+``gov_sink_long`` on TRX at Z = 64 and ``park_rotate_long`` and
+``gov_egress_stall_long`` on TRX at Z = 16, on the design without load and
+result stages. Every other test of the lists
 above passed again with the extended bench.
 
 =================  ========  ================================================
@@ -797,6 +798,7 @@ turn_burst         RX2       200 and 200 frames, latency at most 231 and 228
                              cycles
 park_rotate        TRX       1,980 frames, every core seen parked
 park_rotate        RX2       990 and 990 frames, every core seen parked
+park_rotate_long   TRX       11,880 frames, every core seen parked
 reset_staged       TRX       245 frames after four resets
 reset_staged       RX2       123 and 122 frames after four resets
 reconfig           TRX       183 frames, 60 decoder and 30 encoder commits,
