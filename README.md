@@ -170,6 +170,13 @@ Weaknesses found by review:
   when both are overloaded, because the two share 16 buffer slots.
 - A port whose source pauses in the middle of a frame keeps its stream's
   buffer reserve from the other stream until the frame ends.
+- In a trial merge of this dispatcher with the core that has load and
+  result stages, the RX2 top-level test `mixed_core` failed: the governor
+  cut two stream 0 frames to 6 iterations, which the test (run without the
+  model's iteration history) does not accept. The test passes on the design
+  before the load stages, and it fails the same way when a stream held back
+  by the other stream's core reserve does not count as waiting for the
+  cores. The cause has not been found.
 - The top-level twin of the governor wait rule (`a_wait_no_room`) checks
   TRX only, because the RX2 core reserve cannot be seen at the ports. The
   dispatcher proof checks it in both builds, with the reserve taken from the
