@@ -176,7 +176,10 @@ Weaknesses found by review:
   model's iteration history) does not accept. The test passes on the design
   before the load stages, and it fails the same way when a stream held back
   by the other stream's core reserve does not count as waiting for the
-  cores. The cause has not been found.
+  cores. In the failing run stream 0 entered the first governor step at an
+  occupancy of 9 while both streams waited for the one unparked core, and
+  before the load stages no step was entered in this test. The cause has not
+  been found.
 - The top-level twin of the governor wait rule (`a_wait_no_room`) checks
   TRX only, because the RX2 core reserve cannot be seen at the ports. The
   dispatcher proof checks it in both builds, with the reserve taken from the
