@@ -643,7 +643,7 @@ def t_mixed_core(tb, pairs=12):
     tb.entry(1, 1, 0, 0)
     commit_streams(tb)
     tb.set_ctrl(True)
-    tb.history = False
+    tb.history = True
     tb.backpressure(80, 0, 0)
     tb.write(CORE_PARK, all_cores(tb) & ~1)
     for p in range(2):
