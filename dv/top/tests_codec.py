@@ -644,9 +644,9 @@ def t_stat_mixed(tb):
         base = tb.exp_count[0]
         for p in range(tb.ports):
             tb.hold(p)
-        # One TRX port needs more frames than two RX2 ports to fill the
-        # slots, the load stages and the buffer up to the first threshold
-        overload(tb, 100 if tb.build == "trx" else 60)
+        # Enough frames to fill the slots, the load stages and the buffer up
+        # to the first threshold
+        overload(tb, 100)
         for p in range(tb.ports):
             tb.release(p)
         tb.cmd(f"WAIT_IDX 0 {base + 20} 40000")
