@@ -5,7 +5,12 @@ The top-level testbench drives a shipped top (``btn_trx`` or ``btn_rx2``)
 through its ports only. Expected frames come from the fixed-point reference
 model in ``dv/model``, which is run on the LLRs that the ingress is specified
 to use, so a frame with a length error is checked against the model on its
-padded LLRs. The bench never reads a value from inside the design.
+padded LLRs. The bench never reads a value from inside the design, with one
+exception that checks nothing: ``btn_turn_mon`` is bound into every core and
+prints three lines starting with ``turnover:`` at the end of a run. They give
+the mean and largest number of cycles a slot was held beyond 4 x M x
+iterations, a staged frame waited for a slot and a done slot waited for the
+result stage, over all frames of all cores.
 
 Testbench
 ---------
@@ -557,12 +562,16 @@ gov_load        Every port at the target point, back to back, egress
                 ready, governor at its reset settings. No TREADY low cycle
                 after the first frame and fewer than 1% of frames cut.
 gov_load_long   gov_load with 2,000 frames at Z = 64 on TRX (the governor
-                target, ``make toptb-gov``).
+                target, ``make toptb-gov``). The ``turnover:`` lines give
+                the slot overhead.
 gov_overload    Every port at the overload point. At least one frame of
                 every stream is cut, and every cut frame runs two or more
                 iterations and matches the model at its reported count. In
                 RX2 the thresholds are 4, 6, 8 and 10, because the two
                 streams share 16 slots and only one of them can hold 9.
+                GOV_STS must read a limit below 8 for every stream in 100
+                reads, and FRAMES and GOV_CUT of every statistics set must
+                equal the bench's counts of the egress.
 gov_inflight    TRX only. Every core slot takes a frame of random LLRs (early
                 termination off, MAX_ITER 8) and one more frame waits for a
                 slot. A GOV_THR write then enables step 0 with a threshold
@@ -619,7 +628,16 @@ reconfig        Rate 9/10, early termination off, MAX_ITER 8, back to back,
                 core in turn is parked and unparked. Every frame must be
                 bit-exact and in order, and every latency within 400
                 cycles.
-reconfig_long   reconfig with 300 commits (not in CI).
+                In TRX the encoder stream commits too, every third
+                encoder frame: its frames go in groups of three released
+                every other decoder commit, and its commit bit goes with
+                the decoder's COMMIT write while its input is between
+                groups. Every coded frame must match the model's encoding
+                with the code of its group. No frame may be cut, because
+                the budget carries rate 9/10 at eight iterations with one
+                core parked.
+reconfig_long   reconfig with 300 commits (not in CI, ``make
+                toptb-reconfig`` at Z = 64 on both builds).
 commit_full     With the governor off and the egress held, frames of random
                 LLRs fill every core slot and the buffer. A commit to a code in the other bank
                 then lands at once, COMMIT_STS shows the old bank
@@ -637,11 +655,95 @@ Parking every core at once breaks the 400-cycle latency bound by design, so
 ``reconfig`` parks one core at a time, and ``park_all`` covers parking every
 core under load.
 
+Slot turnover
+~~~~~~~~~~~~~
+
+Each core has a load stage and a result stage beside its slots. The tests
+below cover the governor's entry rule, stops on many cores at once, parking
+with a staged frame and reset with every stage busy. Every frame is checked
+in order and bit-exact, and a cut frame at its reported iteration count.
+
+=====================  ====================================================
+Test                   Stimulus and checks
+=====================  ====================================================
+gov_sink               Rate 3/4 at the target point, 600 frames at full
+                       rate, the egress ready one cycle in three (a frame
+                       of two beats every six cycles), so the egress is
+                       the bottleneck. ROB_OCC and LBUF_OCC must peak at
+                       72 and 16, GOV_STS must read 8 for every stream in
+                       each of 100 reads, no frame may carry the cut flag,
+                       and FRAMES and GOV_CUT of every statistics set must
+                       equal the bench's counts. In RX2 the thresholds are
+                       4, 6, 8 and 10, so each stream's half of the buffer
+                       crosses every step.
+gov_sink_long          gov_sink with 2,000 frames at Z = 64 on TRX (not in
+                       CI).
+gov_egress_stall       Rate 3/4 at about 3.0 model iterations (4.0 dB at
+                       Z = 16, 4.2 dB at Z = 64), 600 frames at full rate,
+                       egress stalls of 2,000 and 1,000 cycles. GOV_STS
+                       must read 8 through each stall and in 40 reads over
+                       about 500 cycles after its release, when the buffer
+                       is full and the cores are empty. At the end of each
+                       stall ROB_OCC must read 72 and no core busy. No
+                       frame may be cut. RX2 thresholds as in gov_sink.
+gov_egress_stall_long  With 2,000 frames and stalls of 3,000, 600, 2,000
+                       and 300 cycles (not in CI).
+gov_rx2_both           RX2: both ports below the overload point (3.0 and
+                       2.8 dB at Z = 16), thresholds 4, 6, 8 and 10. Each
+                       stream must read a limit below 8 in 300 reads of
+                       GOV_STS and have frames cut, and GOV_CUT must match.
+turn_burst             Rate 9/10 shortened by 16Z, one frame every three
+                       cycles, early termination and governor off, entry e
+                       with MAX_ITER e + 1. First 120 frames of two
+                       iterations, then six rounds of 40 to 44 frames whose
+                       MAX_ITER falls from 8 to 1 as they arrive, so that
+                       the frames of every slot and stage stop within one
+                       16-cycle window, then every core parked while 16
+                       frames fill the buffer and unparked at once.
+park_staged            Frames of random LLRs at rate 3/4 (early termination
+                       and governor off, about 330 cycles each). Once
+                       5 x NUM_CORES frames are sent, one for every slot and
+                       load stage, every core is parked with 16 frames in
+                       the buffer. CORE_STS must show every core busy and
+                       none parked right after the write and 300 cycles
+                       later, when only the staged frames can still run,
+                       then every core parked, with exactly 5 x NUM_CORES
+                       frames delivered and 16 buffer slots held.
+park_rotate            The target point with one frame of random LLRs in
+                       16, full load, governor at its reset settings.
+                       CORE_PARK takes every single core, every adjacent
+                       pair, all cores and all but one, and a single
+                       core's bit is also cleared and set again before it
+                       drains. Right after each write the parked cores
+                       must read busy and not parked, then parked once
+                       drained, and never parked outside the mask or while
+                       busy.
+park_rotate_long       Six rounds of these masks (not in CI).
+reset_staged           Four rounds, each after a reset. Even rounds fill
+                       every slot, stage and buffer slot with frames of
+                       random LLRs, the egress held, and reset. Odd rounds
+                       reset inside the burst of stops of a turn_burst
+                       round, when result stages are full. Three frames
+                       are offered from the first cycle after each reset,
+                       must be taken in that cycle and dropped for the
+                       empty map (HDR_DROP), CORE_STS, ROB_OCC and
+                       LBUF_OCC must read 0, and 60 frames decode after the
+                       code is loaded again.
+=====================  ====================================================
+
+``gov_load`` and ``gov_load_long`` measure the governor target itself, and
+``gov_overload`` checks that full load beyond the cores' capacity is still
+cut. ``reconfig`` and ``reconfig_long`` keep their latency bound of 400
+cycles at rate 9/10 with eight iterations while each core in turn is parked.
+
 Running
 ~~~~~~~
 
 ``make toptb-sched`` runs these lists less their known failures, and
 ``toptb-test`` runs it first. ``make toptb-gov`` runs ``gov_load_long``.
+``make toptb-reconfig`` runs ``reconfig_long`` at Z = 64 on both builds,
+and ``make toptb-turnover-long`` the long slot turnover variants. Both are
+part of ``toptb-long`` and outside CI.
 The known failures run with ``toptb-known-fail`` and are listed in
 ``dv/top/top.mk`` (``TOPTB_SCHED_TRX16_FAIL`` and so on) with their reasons.
 
@@ -690,10 +792,84 @@ reconfig       RX2       No TREADY low cycle, latency at most 194 and 198
 reconfig       TRX       No TREADY low cycle, latency at most 170 cycles
 =============  ========  ====================================================
 
+Slot turnover results
+~~~~~~~~~~~~~~~~~~~~~
+
+We ran the slot turnover tests and the extended ``reconfig`` and
+``gov_overload`` at Z = 16 on both builds with ``make -f dv/top/top.mk
+toptb-run``, ``reconfig`` and ``reconfig_long`` at Z = 64 on both builds,
+``gov_sink_long`` on TRX at Z = 64 and ``park_rotate_long`` and
+``gov_egress_stall_long`` on TRX at Z = 16, on the design without load and
+result stages. Every other test of the lists
+above passed again with the extended bench.
+
+=================  ========  ================================================
+Test               Build     Figures
+=================  ========  ================================================
+gov_sink           TRX       600 frames, model mean 3.27 iterations, no cut,
+                             limit 8 in all 100 reads
+gov_sink_long      TRX Z64   2,000 frames, model mean 3.47 iterations, no
+                             cut, limit 8 in all 333 reads
+gov_rx2_both       RX2       Model means 5.01 and 5.43 iterations, 183 and
+                             233 of 300 frames cut, lowest limit 3 on both
+gov_overload       TRX       182 of 300 frames cut, lowest limit 6
+gov_overload       RX2       138 and 217 of 300 frames cut, lowest limits 4
+                             and 3
+turn_burst         TRX       400 frames, latency at most 218 cycles
+turn_burst         RX2       200 and 200 frames, latency at most 231 and 228
+                             cycles
+park_rotate        TRX       1,980 frames, every core seen parked
+park_rotate        RX2       990 and 990 frames, every core seen parked
+park_rotate_long   TRX       11,880 frames, every core seen parked
+reset_staged       TRX       245 frames after four resets
+reset_staged       RX2       123 and 122 frames after four resets
+reconfig           TRX       183 frames, 60 decoder and 30 encoder commits,
+                             93 coded frames, latency at most 163 cycles
+reconfig           RX2       183 and 183 frames, 60 commits on each stream,
+                             latency at most 194 and 198 cycles
+reconfig           TRX Z64   As at Z = 16: 183 frames, 60 and 30 commits, 93
+                             coded frames, latency at most 163 cycles
+reconfig           RX2 Z64   As at Z = 16: 183 and 183 frames, latency at
+                             most 194 and 198 cycles
+=================  ========  ================================================
+
+On a copy of the tree with row 28 of ``dv/mutants/table.csv`` applied (the
+completion arbiter of the ROB's unload grants a core that is not done),
+``turn_burst`` and ``reset_staged`` fail on TRX at Z = 16, both stopped by an
+assertion of ``btn_rob_unload``. Row 13 (a dispatcher register reset to 1)
+stops both tests in the first cycles after power-on, which shows nothing
+about them in particular.
+
 Known failures of these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-No test of these lists is a known failure. ``gov_load_long`` (the governor
-target, outside CI) fails at Z = 64 on TRX. The 2,000 frames at 3.95 dB pass
-with no TREADY low cycle, but 174 of them (8.70%) are cut, against fewer than
-1%, with the reset values of GOV_THR and GOV_LIM.
+The slot turnover tests were written for cores with load and result stages.
+We ran them at Z = 16 on both builds on the design without stages, and three
+of them fail there. They are listed in ``TOPTB_TURNOVER_FAIL`` (and
+``gov_sink`` in ``TOPTB_SCHED_RX216_FAIL``) of ``dv/top/top.mk``, so
+``toptb-known-fail`` runs them and CI does not.
+
+- ``park_staged``: with no load stage, a parked core holds only its four
+  slots. It drains as they stop, so CORE_STS shows every core parked 300
+  cycles after the park, and 4 x NUM_CORES frames (32) leave instead of 40.
+- ``gov_egress_stall``: GOV_STS reads limits of 6 and 4 from the first read
+  after the 2,000-cycle stall ends, while the cores are still empty. No frame
+  was cut in TRX, because the limit rose again before a frame reached it.
+- ``gov_sink`` in RX2: with the egress ready one cycle in three, stream 1
+  reads a limit of 6, although the cores are idle and the egress holds the
+  frames back. In TRX it passes, with no cut and a limit of 8 in all 100
+  reads.
+
+``reconfig_long`` fails at Z = 64 on both builds on the same design (``make
+toptb-reconfig``). From frame 247 of stream 0 in TRX and frame 150 of stream 1
+in RX2 on, frames stop after six or seven iterations. With one core parked,
+the 28 slots left cannot carry rate 9/10 at eight iterations on this design,
+so the buffer fills and the governor steps. Each run stopped at 20 errors, so
+its latency was not reported. ``gov_egress_stall_long`` fails on TRX at Z = 16
+for the reason given above for ``gov_egress_stall``, with a limit of 6 after
+the stalls of 3,000 and 600 cycles.
+
+``gov_load_long`` (the governor target, outside CI) fails at Z = 64 on TRX.
+The 2,000 frames at 3.95 dB pass with no TREADY low cycle, but 174 of them
+(8.70%) are cut, against fewer than 1%, with the reset values of GOV_THR and
+GOV_LIM.

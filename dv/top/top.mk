@@ -56,6 +56,7 @@ TOPTB_SVA := $(addprefix $(TOPTB_ROOT)/dv/formal/,btn_top_sva.sv btn_ctab_sva.sv
   btn_gov_sva.sv btn_sva_bind.sv)
 # The encoder checks go into TRX builds only, because RX2 has no encoder
 TOPTB_ENC_SVA := $(addprefix $(TOPTB_ROOT)/dv/formal/,btn_enc_record.sv btn_enc_sva.sv btn_enc_bind.sv)
+TOPTB_SVA += $(addprefix $(TOPTB_ROOT)/dv/top/,btn_turn_pkg.sv btn_turn_mon.sv btn_turn_bind.sv)
 TOPTB_SOURCES := $(wildcard $(TOPTB_ROOT)/rtl/*.sv $(TOPTB_ROOT)/rtl/macros/*.sv) $(wildcard $(TOPTB_ROOT)/rtl/*.f) \
   $(TOPTB_ROOT)/dv/top/btn_tb_pkg.sv $(TOPTB_ROOT)/dv/top/btn_top_tb.sv $(TOPTB_SVA) $(TOPTB_ENC_SVA)
 # Verilator compiles the model's hot code at -Os. At -O1 the core's large files
@@ -138,9 +139,10 @@ toptb-run:
 # GOVERNOR, DISPATCH POLICY AND PARKING TESTS
 # These need the governor, weighted round robin and reserves. Each list less
 # its known failures runs ahead of toptb-test.
-TOPTB_SCHED16_TESTS := gov_load gov_overload gov_stall park_oldest park_all reconfig commit_full
+TOPTB_SCHED16_TESTS := gov_load gov_overload gov_stall park_oldest park_all reconfig commit_full \
+  gov_sink gov_egress_stall turn_burst park_staged park_rotate reset_staged
 TOPTB_SCHED_TRX_ONLY := gov_inflight gov_hyst
-TOPTB_SCHED_RX2_ONLY := gov_rx2_mix wrr_share rsv_park mixed_core
+TOPTB_SCHED_RX2_ONLY := gov_rx2_mix wrr_share rsv_park mixed_core gov_rx2_both
 TOPTB_SCHED64_TESTS := gov_load
 TOPTB_SCHED_TRX16_FAIL ?=
 TOPTB_SCHED_RX216_FAIL ?=
@@ -171,3 +173,24 @@ toptb-sched-known-fail: toptb-bins
 toptb-gov:
 	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z64)
 	$(TOPTB_RUN) --run trx_z64 gov_load_long
+
+# SLOT TURNOVER RUNS OUTSIDE CI
+# The reconfiguration run at Z = 64 on both builds, one Z = 64 build at a time,
+# and longer variants of the slot turnover tests
+TOPTB_TURNOVER_LONG16 := gov_egress_stall_long park_rotate_long
+TOPTB_TURNOVER_LONG64 := gov_sink_long
+
+.PHONY: toptb-reconfig toptb-turnover-long
+
+toptb-long: toptb-reconfig toptb-turnover-long
+
+toptb-reconfig:
+	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z64)
+	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,rx2_z64)
+	$(TOPTB_RUN) --run trx_z64,rx2_z64 reconfig_long
+
+toptb-turnover-long:
+	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z16)
+	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,rx2_z16)
+	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z64)
+	$(TOPTB_RUN) --run trx_z16,rx2_z16 $(TOPTB_TURNOVER_LONG16) --run trx_z64 $(TOPTB_TURNOVER_LONG64)

@@ -33,7 +33,8 @@ internal buses and pipelines in [doc/architecture.rst](doc/architecture.rst).
   insertion, length-error handling, abort, and five 8Z-LLR words a frame with
   no gap between frames.
 - A 16-frame LLR buffer in two word-parity banks, and three-cycle loads of a
-  frame and its code rows into a free core slot.
+  frame and its code rows into a core's load stage, which feeds the core's
+  slots as they free.
 - Layered offset min-sum cores: four interleaved slots, 8-bit APP kept in the
   shifted domain, compressed 6-bit check messages in two one-port banks,
   order-preserving lane selection for any row of up to 32 blocks,
@@ -46,9 +47,9 @@ internal buses and pipelines in [doc/architecture.rst](doc/architecture.rst).
   shadow maps and commits that land at each stream's frame boundary.
 - An iteration governor per stream that lowers the iteration limit in four
   programmable steps as the stream's buffer occupancy rises, only while
-  frames wait for a core slot, with hysteresis and a floor of 2.
+  frames wait for the cores, with hysteresis and a floor of 2.
 - In RX2, weighted round robin between the streams and per-stream reserves
-  of buffer slots, core slots and ROB entries, held back only while their
+  of buffer slots, core units and ROB entries, held back only while their
   stream has a frame waiting. Core parking with drain.
 - A streaming encoder for the TRX transmit stream: eight block columns a
   cycle into ten parity accumulators, pipelined staircase back-substitution,
@@ -70,7 +71,7 @@ internal buses and pipelines in [doc/architecture.rst](doc/architecture.rst).
 ```
 make ci          # lint, test, elab, formal, mutants and coverage: the CI command
 make lint        # Verilator -Wall and slang on both builds at Z = 64, 16 and 4
-make test        # model, core, encoder and statistics unit tests, top-level tests
+make test        # model, core, encoder, statistics and dispatcher unit tests, top-level tests
 make elab        # Yosys: no latch, loop, undriven or multiply driven net
 make formal      # SymbiYosys proofs (Z = 4, statistics at the product size)
 make mutants     # the planted faults of dv/mutants/table.csv marked for CI
@@ -78,6 +79,7 @@ make coverage    # line and branch coverage of the RTL and the cover points
 make model       # accuracy of the fixed-point model (outside CI)
 make toptb-long  # long throughput runs (outside CI)
 make toptb-gov   # the governor target at Z = 64 (outside CI)
+make toptb-reconfig  # commits and parking under full load, Z = 64, both builds (outside CI)
 make synth       # core and top timing at Z = 64 (outside CI, hours)
 make pnr         # layout unit by unit on ASAP7 (outside CI)
 make gl          # gate-level reset from X and one top-level test (outside CI)
@@ -105,9 +107,10 @@ customer's figures and are not adjusted to results.
 | Latency, same run, last LLR to last information beat | 400 cycles | 157 cycles at most, 155.5 on average | `make toptb-long` |
 | Accuracy, fixed-point model against floating layered sum-product at FER 1e-2, 5,000 frames a point | within 0.3 dB | 0.05 dB at rate 3/4, 0.08 dB at rate 9/10 | `make model` |
 | Bit-exactness of the RTL against the model | every frame | every frame checked by the core and top-level suites | `make test` |
-| Core completion, load end to done | 4 x M x max_iter + 8 cycles | worst 325 of 328 cycles in the core unit suite | `make core-test` |
+| Core completion, slot entry to stop | 4 x M x max_iter + 8 cycles | worst 325 of 328 cycles in the core unit suite, and a slot turn of exactly 4 cycles from the last P4 to the next frame's first P0 on every swap at a stop | `make core-test` |
 | Backlog after a 600-cycle egress stall, rate 3/4, TRX, Z = 16 | LLR buffer back to its level before the stall | back after 98 cycles, no TREADY stall afterwards | `make toptb-test` (`dispatch_stall`) |
 | ROB occupancy peak, rate 3/4 with frames at cap 8 | within 72 entries | 72 | `make toptb-test` (`rob_peak`) |
+| Dispatcher and ROB with behavioural cores that have load and result stages, 2,000 frames at one every 5 cycles, rate 3/4, Z = 4, TRX and RX2, with and without a parked core, with cores parked in the cycle after a decision for them, and with more iterations than the cores can carry | every frame delivered in order with its own data, no core shown parked with a load on its way | 8 of 8 runs pass. Unload starts in consecutive cycles: 368 to 538 of the 2,000 in each run. In the runs with a core parked throughout or with the overload, slots sat free behind an empty load stage while a frame waited for 0.60 to 1.13 slot-cycles a frame | `make disp-test` |
 | Core timing, whole core at Z = 16, ASAP7 slow corner, synthesis only, RAMs as flops, on the core before its processes were split for the synthesis front end (same logic) | 2.5 ns | no negative slack, worst stage P0 with 835 ps | `make synth-core SYN_Z=16` |
 | Core modules at Z = 64 on their own (CNU, lane map) | 2.5 ns | 980 ps (CNU), 648 ps (lane map with a 500 ps input budget) | `make synth-core SYN_Z=64 SYN_TOP=btn_cnu` (or `btn_core_map`) |
 | Governor target: TRX, Z = 64, rate 3/4, early termination on, 3.95 dB (model mean 3.49 iterations), 2,000 back-to-back frames | TREADY high after the first frame, governor cuts in under 1% of frames | TREADY low for 0 cycles, 174 of 2,000 frames cut (8.7%), latency at most 337 cycles. Missed, see known issues | `make toptb-gov` |
@@ -118,6 +121,7 @@ customer's figures and are not adjusted to results.
 | Code coverage of the RTL: the line and branch totals that `verilator_coverage` prints for the points of `rtl/` after the exclusions of `dv/coverage/exclusions.txt`, each source point counted once over the Z = 16 top-level and unit runs | 90% of lines and of branches, every cover point of the test plan | 540 of 540 line points, 768 of 768 branch points (100%), 29 of 29 cover points hit. Without the exclusions 99.0% of lines and 99.3% of branches | `make coverage` |
 | Mutants in CI, 40 planted one-line faults: the 30 first drawn (two of them replaced after their lines were removed), 3 for the encoder, 3 for the statistics and 4 for the governor | every fault caught, proved equivalent or waived with a reason | 37 caught, rows 19 and 34 waived (not visible at the ports). Row 25's eqy proof (Z = 4, two slots, submodules as black boxes) ran past its 600 s limit with 92 of 105 partitions proved, so the target failed. 40 rows in 2,780 s, two at a time. Missed, see known issues | `make mutants` |
 | Frame-path units at Z = 64 (dispatcher, ROB, code table, registers), RAMs as timed black boxes, on an earlier revision without the governor, dispatch policy and new registers | 2.5 ns | no negative slack, worst 645 ps (an input-to-output path of the dispatcher) | `make synth-units` |
+| Dispatcher and ROB at Z = 64 on their own after the load and result stages were added, RAMs on macros, ASAP7 slow corner, before placement | 2.5 ns | worst slack 814.7 ps (dispatcher, RX2), 834.8 ps (ROB, TRX). The core choice tree arrives at 998.5 ps | `make synth-units` |
 | Units at Z = 64 on their own, RAMs on macros, ASAP7 slow corner, before placement: statistics, register block, encoder, governor, ingress, LLR buffer | 2.5 ns | worst slack 961.7 ps (statistics), 675.2 ps (registers), 396.7 ps (encoder), 1,138.5 ps (governor), 384.1 ps (ingress, TRX), 116.0 ps (LLR buffer, RX2, after the write addresses were formed ahead of the port grant; -94.0 ps before) | `make synth-units` |
 | Gate level: reset from X of the TRX top with two cores at Z = 4, synthesized netlist (572,348 cells, 45 macros) in Icarus with the platform's cell models | every control output known when reset ends | TVALID, TREADY, PREADY, PSLVERR and the interrupt known on each of the 64 cycles after reset. Z = 16 not run, see known issues | `make gl-reset` |
 | Gate level: one top-level test on the synthesized netlist | `rates` passes | passed (40 frames) on the TRX top with two cores at Z = 16 with the LLR buffer's netlist and the rest in RTL, Verilator | `make gl-test` |
@@ -150,6 +154,20 @@ Features not built yet:
   in CI at Z = 16 only. They passed at Z = 64 on both builds outside CI (see
   [doc/testplan.rst](doc/testplan.rst)).
 
+Weaknesses of the slot turnover:
+
+- The stage and result-stage wait bounds of the core hold only while the ROB
+  starts a done core within (NUM_CORES - 1) x 3 cycles, which the core
+  asserts (`a_unload_served`). The core unit bench builds the core with
+  NUM_CORES = 11, because its unload delays reach 30 cycles.
+- The core proof runs with two slots, where at most one done slot can wait
+  for the result stage. The stop-order queue of four slots is covered only
+  by the `queue` set of `make core-test`.
+- `o_next_stop` counts down from 4 x M x max_iter, not from the cap that the
+  governor's limit gives.
+- The core unit bench reads signals inside the core for its slot-turn and
+  wait figures and to place the frames of the `queue` set.
+
 Targets missed or not measured:
 
 - Governor target: 8.7% of frames cut at the 3.5-iteration point against
@@ -158,8 +176,8 @@ Targets missed or not measured:
   iterations, so threshold tuning alone cannot reach the target.
 - The whole core has not been synthesized at Z = 64. Two attempts ran out of
   memory or time (the last stopped in technology mapping at 10.8 GB), so
-  `make synth` has produced no core or top timing report. The dispatcher,
-  ROB and code table have not been timed again on RAM macros. See
+  `make synth` has produced no core or top timing report. The code table
+  has not been timed again on RAM macros. See
   [doc/synthesis.rst](doc/synthesis.rst).
 - The top with black-box cores at Z = 64 was timed (940 ps of slack) on an
   earlier revision only. The unit figures are before placement, where the
@@ -208,8 +226,26 @@ Weaknesses found by review:
   when both are overloaded, because the two share 16 buffer slots.
 - A port whose source pauses in the middle of a frame keeps its stream's
   buffer reserve from the other stream until the frame ends.
-- The ROB starts one unload per core start-to-beat latency plus one (four
-  cycles), which leaves 25% headroom over the arrival rate.
+- In a trial merge of this dispatcher with the core that has load and
+  result stages, the RX2 top-level test `mixed_core` failed: the governor
+  cut two stream 0 frames to 6 iterations, which the test (run without the
+  model's iteration history) does not accept. The test passes on the design
+  before the load stages, and it fails the same way when a stream held back
+  by the other stream's core reserve does not count as waiting for the
+  cores. In the failing run stream 0 entered the first governor step at an
+  occupancy of 9 while both streams waited for the one unparked core, and
+  before the load stages no step was entered in this test. The cause has not
+  been found.
+- The top-level twin of the governor wait rule (`a_wait_no_room`) checks
+  TRX only, because the RX2 core reserve cannot be seen at the ports. The
+  dispatcher proof checks it in both builds, with the reserve taken from the
+  dispatcher's own flag.
+- The dispatcher proof does not check the core choice (a free slot first,
+  then the nearest next stop) or the core unit counts. Only `make disp-test`,
+  which runs behavioural cores, exercises them.
+- `make disp-test` draws each frame's iteration count in its behavioural
+  cores (2 to 5, or 3 to 6 in the overload runs) instead of decoding, so its
+  governor and stall counts say nothing about the governor target.
 - Assertions that use `$isunknown` never fire in Verilator, which is
   two-state.
 - The core testbench's check that a lowered limit is obeyed at the next
