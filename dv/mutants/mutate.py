@@ -196,11 +196,12 @@ def draw(args):
     rows = read_table(args.table)
     taken = {(row["file"], row["old"]) for row in rows}
     units = set(filter(None, args.units.split(",")))
+    files = set().union(*(ROOT.glob(pattern) for pattern in args.files.split(",") if pattern))
     pools = {"control": [], "data": []}
     found = {}
     for path in rtl_files():
         rel = path.relative_to(ROOT).as_posix()
-        if units and unit_of(rel) not in units:
+        if units and unit_of(rel) not in units or files and path not in files:
             continue
         for number, code, kind, operator, new in candidates(path):
             if (rel, code) not in taken:
@@ -426,6 +427,7 @@ def main():
     p_draw.add_argument("--seed", required=True)
     p_draw.add_argument("--count", type=int, default=30)
     p_draw.add_argument("--units", default="", help="only these units, comma separated")
+    p_draw.add_argument("--files", default="", help="only these files, comma separated globs")
     p_draw.add_argument("--kind", choices=("control", "data"), help="only this kind")
     sub.add_parser("lines", help="list every line that a draw can pick")
     p_apply = sub.add_parser("apply", help="write one row into a copy of the tree")
