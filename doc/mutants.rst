@@ -47,7 +47,9 @@ Drawing
 -------
 
 ``mutate.py draw --seed S --count N`` appends N rows, half of them control
-logic, and ``--units`` limits the draw to the named units. The candidate
+logic. ``--units`` limits the draw to the named units and ``--files`` to
+the files matched by a list of globs (``rtl/btn_disp.sv,rtl/btn_core_t*.sv``),
+and a draw without either option is unchanged. The candidate
 lines come from every ``rtl/btn_*.sv`` except the packages, the RAM wrappers
 and the build tops ``btn_trx`` and ``btn_rx2``. A candidate line holds
 logic: it is not blank, a comment, a declaration, a loop header, the reset
@@ -225,6 +227,10 @@ was equivalent in 432 s, every partition proved by sby. Inside the
 ``make mutants`` run of the Results section it still had the 600 s limit of
 a test run and was stopped there.
 
+After the load and result stages were added to ``btn_core``, the proof was
+run again with ``mutate.py run --only 25 --jobs 2`` and its own 1,500 s
+limit. It was equivalent in 265 s, with 108 partitions proved by sby.
+
 Waived rows
 -----------
 
@@ -274,3 +280,49 @@ Row  Fault                               Seen
 
 ``gov_hyst`` also passes at Z = 16 with eight cores, where it runs in
 ``make toptb-test``.
+
+Turnover rows
+-------------
+
+Rows 44 to 49 cover the slot turnover logic: the load stage and the result
+stage of the core (``btn_core_stage``, ``btn_core_turn``), the dispatcher
+that loads the stages (``btn_disp``) and the unload schedule of the ROB
+(``btn_rob_unload``). They were drawn in three draws of two rows, one
+control and one data row each, all with seed ``turnover``::
+
+  mutate.py draw --seed turnover --count 2 --files rtl/btn_core_stage.sv,rtl/btn_core_turn.sv
+  mutate.py draw --seed turnover --count 2 --files rtl/btn_disp.sv
+  mutate.py draw --seed turnover --count 2 --files rtl/btn_rob_unload.sv
+
+The core rows take the core testbench and the others the top-level
+``rates`` test at Z = 16 with two cores. We ran them once with
+``mutate.py run --only 25 43 44 45 46 47 48 49 --jobs 2``, together with
+rows 25 and 43, whose files the rework changed. The machine was shared with
+a full CI run at a load of about 13 on eight cores. Every test row was
+killed and row 25 was proved equivalent, so rows 44 to 49 now run in CI.
+The run took 567 s, of which the baselines took 113 s (core) and 220 s
+(top level).
+
+===  ==========================  ===============  ============================================
+Row  Line                        Fault            Seen by
+===  ==========================  ===============  ============================================
+43   ``btn_rob.sv:178``          ``out_bits``     ``rates`` reads a wrong TKEEP (59 s)
+                                 minus 1 to
+                                 plus 1
+44   ``btn_core_stage.sv:39``    stage full at    assertion ``a_full_busy`` in every core set
+                                 reset            (37 s)
+45   ``btn_core_turn.sv:43``     queue empty      assertion ``a_move_done`` in every core set
+                                 test inverted    (63 s)
+46   ``btn_disp.sv:130``         wrong stream     assertion ``a_alloc_order`` in ``rates``
+                                 head cleared     (70 s)
+47   ``btn_disp.sv:391``         only parked      ``rates`` delivers no frame, 40 frames are
+                                 cores picked     missing (76 s)
+48   ``btn_rob_unload.sv:99``    core busy only   assertion ``a_start_busy`` in ``rates``
+                                 on last beat     (74 s)
+49   ``btn_rob_unload.sv:69``    only busy cores  assertion ``a_unload_served`` of the core
+                                 eligible         in ``rates`` (67 s)
+===  ==========================  ===============  ============================================
+
+The dispatcher unit testbench of ``dv/disp`` is not a suite of
+``mutate.py``, and no row uses it.
+
