@@ -161,17 +161,22 @@ coverage: $(if $(filter ci test,$(MAKECMDGOALS))$(COV_MISSING),test)
 model:
 	PYTHONPATH=dv/model $(PYTHON) -m btn_model.accuracy
 
-# The core and the top are timed apart at Z = 64, because a flat run does not
-# fit the machine. The top reads the port timing model that the core run writes.
+# The core and the tops are timed apart at Z = 64, because a flat run does not
+# fit the machine. The core's heavy modules (syn/core/modules) are synthesized
+# one by one and linked in OpenSTA, and each top reads the port timing model
+# that the core run writes.
 FLOW_HOME ?= /opt/orfs/flow
 export FLOW_HOME
 SYN_DIR = $(abspath $(BUILD_DIR))/syn
-SYN_BUILD ?= trx
+SYN_BUILDS ?= trx rx2
 
 synth:
 	sh syn/core/run.sh 64 4 $(SYN_DIR)/btn_core_z64
-	sh syn/top/run.sh $(SYN_BUILD) 64 8 $(SYN_DIR)/btn_$(SYN_BUILD)_z64 $(SYN_DIR)/btn_core_z64/btn_core.lib
-	@cat $(SYN_DIR)/btn_core_z64/summary.txt $(SYN_DIR)/btn_$(SYN_BUILD)_z64/summary.txt
+	for build in $(SYN_BUILDS); do \
+	  sh syn/top/run.sh $$build 64 8 $(SYN_DIR)/btn_$${build}_z64 $(SYN_DIR)/btn_core_z64 || exit 1; \
+	done
+	@cat $(SYN_DIR)/btn_core_z64/*/summary.txt $(SYN_DIR)/btn_core_z64/summary.txt \
+	  $(foreach build,$(SYN_BUILDS),$(SYN_DIR)/btn_$(build)_z64/summary.txt)
 
 # One core module at a time (SYN_TOP = btn_core, btn_cnu, btn_core_map, ...)
 SYN_Z ?= 16

@@ -15,9 +15,20 @@ export SYNTH_SLANG_ARGS = -G Z=$(CORE_Z) $(if $(filter btn_core,$(CORE_TOP)),-G 
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
+# The speed script maps the design five times over. On the APP registers at
+# Z = 64 it ran for 38 minutes without finishing, so one area pass is used.
+export ABC_AREA = 1
+
 # One flat pass. The hierarchical mode runs the coarse passes twice over the
 # whole core and keeps nothing that the timing report needs.
 export SYNTH_HIERARCHICAL = 0
+
+# The core's own logic is synthesized with its heavy modules as black boxes.
+# Each of them has a run of its own, and OpenSTA links the netlists.
+CORE_MODULES := $(shell cat $(dir $(DESIGN_CONFIG))modules)
+ifeq ($(CORE_TOP),btn_core)
+export SYNTH_BLACKBOXES = $(CORE_MODULES)
+endif
 
 # Check-message banks
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef

@@ -4,7 +4,9 @@ foreach lib [glob $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_S
 foreach lib $::env(MACRO_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(NETLIST)
+foreach netlist $::env(NETLIST) {
+  read_verilog $netlist
+}
 link_design $::env(TOP)
 set ::env(DESIGN_NAME) $::env(TOP)
 read_sdc $::env(SDC)
@@ -18,9 +20,15 @@ proc report_stage {name pattern} {
 }
 
 # COUNTS
-set cells [get_cells -hierarchical *]
+# Instances of the linked modules are not cells, so they are left out.
+set cells [get_cells -hierarchical -filter "is_hierarchical == 0" *]
 set macros [get_cells -quiet -hierarchical -filter "ref_name =~ fake*" *]
+set area 0.0
+foreach cell $cells {
+  set area [expr {$area + [get_property [get_property $cell liberty_cell] area]}]
+}
 puts "COUNT cells [llength $cells] macros [llength $macros]"
+puts "AREA [format %.1f $area]"
 
 # WORST SLACK PER CLOCK
 foreach path [find_timing_paths -path_delay max -group_path_count 1] {
@@ -39,6 +47,17 @@ report_stage P3 {*p4_msg_r*/D}
 report_stage P4 {*app_r*/D}
 report_stage P4_control {*state_r*/D}
 report_stage unload {*flips_r*/D}
+
+# Paths into and out of each linked module
+foreach module [get_cells -quiet -filter "is_hierarchical == 1" *] {
+  set name [get_full_name $module]
+  puts "STAGE ${name}_in"
+  report_checks -path_delay max -through [get_pins -filter "direction == input" $name/*] \
+    -fields {fanout} -digits 1
+  puts "STAGE ${name}_out"
+  report_checks -path_delay max -through [get_pins -filter "direction == output" $name/*] \
+    -fields {fanout} -digits 1
+}
 
 # Paths into and out of the check-message banks
 if {[llength $macros] > 0} {

@@ -16,6 +16,9 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 0
 export ADDER_MAP_FILE =
 
+# One area pass in ABC, as in the core run
+export ABC_AREA = 1
+
 # The cores are timed on their own, and the top reads the timing model that
 # the core run writes.
 export SYNTH_BLACKBOXES = btn_core

@@ -15,6 +15,16 @@ set macros [get_cells -quiet -hierarchical -filter "ref_name =~ fake*" *]
 set cores [get_cells -quiet -hierarchical -filter "ref_name == btn_core" *]
 puts "COUNT cells [llength $cells] macros [llength $macros] cores [llength $cores]"
 
+# The core model carries no area, so the area of the core run is added.
+set area [expr {[llength $cores] * $::env(CORE_AREA)}]
+foreach cell $cells {
+  set lib_cell [get_property $cell liberty_cell]
+  if {[get_name $lib_cell] ne "btn_core"} {
+    set area [expr {$area + [get_property $lib_cell area]}]
+  }
+}
+puts "AREA [format %.1f $area] cores"
+
 check_setup -verbose -unconstrained_endpoints -no_clock -loops
 # WORST SLACK PER CLOCK
 foreach path [find_timing_paths -path_delay max -group_path_count 1] {
