@@ -289,7 +289,6 @@ module btn_ing_align
 
   // CHUNK STAGE
   logic        [     WORD_W-1:0] c_current_r;
-  logic        [     WORD_W-1:0] c_previous_r;
   logic        [     STEP_W-1:0] c_step_r;
   logic        [LBUF_SLOT_W-1:0] c_slot_r;
   frame_desc_t                   c_desc_r;
@@ -309,7 +308,6 @@ module btn_ing_align
   always_ff @(posedge i_clk) begin
     if (fire) begin
       c_current_r      <= shaped;
-      c_previous_r     <= c_current_r;
       c_step_r         <= step_now;
       c_slot_r         <= slot_now;
       c_desc_r         <= desc_now;
@@ -335,13 +333,16 @@ module btn_ing_align
 
   assign s_load = s_ready && c_valid_r;
 
+  // Every chunk passes the shift stage once and in order, so when the shifter
+  // loads, s_info_r holds the chunk before c_current_r. It serves as the
+  // window's previous chunk, which saves a word register.
   btn_ing_shift #(
       .Z(Z)
   ) u_shift (
       .i_clk     (i_clk),
       .i_enable  (s_load),
       .i_current (c_current_r),
-      .i_previous(c_previous_r),
+      .i_previous(s_info_r),
       .i_amount  (c_amount_r),
       .o_data    (shifted)
   );
