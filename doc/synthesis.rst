@@ -3,11 +3,33 @@ Synthesis and timing
 
 The block is too large for one flat synthesis run on a 24 GB machine, so we
 time it in pieces at the slow corner of ASAP7 (RVT, SS) with the 2.5 ns
-clock. One ``btn_core`` at Z = 64 is synthesized on its own and OpenSTA
-writes a Liberty model of its ports. The top at Z = 64 is then synthesized
-with the eight cores as black boxes, and OpenSTA links them to that model.
-All figures come from the Yosys netlist before placement, so wires and
+clock. All figures come from the Yosys netlist before placement, so wires and
 fanout buffering are not included.
+
+``btn_core`` at Z = 64 is synthesized hierarchically. Each of its heavy
+modules, as listed in ``syn/core/modules``, is synthesized on its own, and
+the core's own logic is synthesized with those modules as black boxes.
+OpenSTA then reads all the netlists, links them into one hierarchical design
+and times the whole core, so every path that crosses a module boundary is
+timed through the real cells and loads on both sides. No input or output
+budget is set on a module. From the linked core OpenSTA writes a Liberty
+model of the core's ports (``write_timing_model``). Each top at Z = 64 is
+synthesized with the eight cores as black boxes, every other unit on the RAM
+macros, and OpenSTA links the cores to that model.
+
+We link the netlists rather than a Liberty model of each module. A module
+model fixes the slew and load at its pins and cannot hold ``btn_core_map``,
+which is combinational from its inputs to its outputs, as well as the netlist
+does. OpenSTA took 0.8 GB for the linked core at Z = 4 (192,514 cells), and
+the module models are the fallback if the linked core at Z = 64 does not fit
+in memory. To re-time a changed core, edit ``syn/core/modules`` if its modules
+changed and run ``make synth`` again. A module netlist that is newer than
+every source is reused.
+
+The technology mapping uses the flow's area script (``ABC_AREA = 1``) for the
+core and the tops. The speed script maps the design five times over, and on
+the APP registers at Z = 64 it was stopped after 38 minutes in ABC without
+finishing. The units keep the speed script.
 
 Runs
 ----
@@ -18,20 +40,27 @@ Runs
    * - Make target
      - What is synthesized
    * - ``make synth``
-     - ``btn_core`` at Z = 64 with four slots, then ``btn_trx`` at Z = 64
-       with eight cores as port models (``SYN_BUILD=rx2`` for the other
-       build)
+     - The modules of ``btn_core`` one by one, the core's own logic, the
+       linked core at Z = 64 with four slots, then ``btn_trx`` and
+       ``btn_rx2`` at Z = 64 with eight cores as port models
+       (``SYN_BUILDS`` picks the builds)
    * - ``make synth-core SYN_Z=16``
-     - ``btn_core`` or one of its modules (``SYN_TOP``) on its own
+     - ``btn_core`` linked from its modules, or one of its modules
+       (``SYN_TOP``) on its own
    * - ``make synth-units``
      - ``btn_disp``, ``btn_rob``, ``btn_ctab``, ``btn_csr``, ``btn_stat``,
        ``btn_enc``, ``btn_gov``, ``btn_ing`` and ``btn_lbuf`` at Z = 64
 
 Each run writes ``timing.rpt`` and ``summary.txt`` in its build folder. The
 summary holds the worst slack per clock, the cell and macro counts, and the
-run time and peak memory of the synthesis (from ``/usr/bin/time -v``), and
-``make synth`` prints both summaries at the end. Inputs and outputs carry
-20% of the period as external delay (30% for the units).
+run time and peak memory of the synthesis (from ``/usr/bin/time -v``). The
+core and top summaries add the area, macros included, and the run time and
+peak memory of the timing run. ``make synth`` prints every
+summary at the end. A module run is also timed alone, with the core's
+constraints on its pins, but only the linked core decides. The core report
+lists the worst path of each pipeline stage and the worst path into and out
+of each module. Inputs and outputs of the core and the tops carry 20% of the
+period as external delay (30% for the units).
 
 Timing exceptions
 -----------------
@@ -142,6 +171,7 @@ Results
      - Worst slack
      - Cells
      - Macros
+     - Area
      - Synthesis time
      - Peak memory
      - Make target
@@ -149,21 +179,67 @@ Results
      - not reached
      -
      -
-     - stopped after 26 min in technology mapping
-     - 10.8 GB when stopped
+     -
+     - ``btn_core_app`` stopped in ABC (see below)
+     - 11.8 GB in ABC when stopped
      - ``make synth``
+   * - ``btn_trx``, ``btn_rx2`` at Z = 64
+     - not reached, needs the core model
+     -
+     -
+     -
+     -
+     -
+     - ``make synth``
+   * - ``btn_core`` at Z = 4, linked from its modules
+     - 798.2 ps
+     - 192,514
+     - 0
+     - 25,760.1 um\ :sup:`2`
+     - 9 min 6 s (own logic)
+     - 1.7 GB
+     - ``make synth-core SYN_Z=4``
+   * - ``btn_trx`` at Z = 4 with two core models
+     - 981.9 ps
+     - 217,751
+     - 45
+     - 104,350.1 um\ :sup:`2` with the cores
+     - 31 min 34 s
+     - 2.4 GB
+     - ``sh syn/top/run.sh trx 4 2 FOLDER CORE_FOLDER``
 
-The core run at Z = 64 is the first step of ``make synth``. On a machine
-shared with other heavy jobs, the Yosys technology mapping (``techmap``) grew
-to 10.8 GB after 26 minutes and was stopped to keep the machine usable. An
-earlier attempt of the same step was ended by the out-of-memory killer at
-3 GB after 44 minutes. The next step is to synthesize the core's modules
-apart and time the linked netlist in OpenSTA. The top has not been run on
-the macros yet, because it needs the core's port model. Of the units of
-``make synth-units``, the statistics unit, the register block, the encoder,
-the governor, the ingress and the LLR buffer have been run on the macros
-(below). The dispatcher, ROB and code-table runs have not been repeated on
-them.
+No core or top report exists at Z = 64 yet. Two earlier runs of the flat
+core ran out of memory or time in technology mapping (10.8 GB when stopped).
+In the hierarchical flow the first module of the core,
+``btn_core_app``, holds the APP registers of four slots (81,920 flops at
+Z = 64) and the lane read and write-back multiplexers over them, and its
+technology mapping does not fit the machine:
+
+- With the speed script, ABC ran for 38 minutes without finishing and was
+  stopped.
+- With the area script, ABC was ended by signal 9 after 31 min 37 s of
+  synthesis, with 4.7 GB peak. Other jobs held most of the memory at the
+  time, so we take it to be the out-of-memory killer.
+- A second run with the area script reached 11.8 GB in ABC after 10 minutes
+  and was stopped.
+
+The front end and the coarse passes of the same run finish in about 20
+minutes with 2.2 GB. The other three modules and the core's own logic wait
+behind it in ``make synth`` and have not been run at Z = 64. The next step is to split the APP array into
+submodules (per slot, or per group of lanes), which the flow then maps
+apart, or to map this module with a lighter ABC script than the flow's.
+Both lie with the core rework.
+
+The Z = 4 row shows the linked flow end to end. The four module runs took
+5 min 49 s (``btn_core_app``, 63,264 cells), 1 min 26 s (``btn_cnu``, 10,705),
+1 min 38 s (``btn_core_map``, 3,555) and 36 s (``btn_core_unload``, 1,480),
+each under 0.3 GB. The linked timing took 3 min 1 s and 0.8 GB. The worst
+path is in stage P0, from the phase register through ``btn_core_map`` into
+``p1_lanes_r``. These runs used the speed script for the modules and the
+area script for the core's own logic. The top row checks the top flow on the
+model of that core. Its worst path runs from ``i_enc_tuser`` into the input
+queue of the encoder, and the timing run took 1 min 29 s and 0.9 GB. Both
+rows were run on a machine loaded with other jobs.
 
 Governor, ingress and LLR buffer
 --------------------------------
@@ -218,21 +294,21 @@ the governor have no RAM.
      - 0.2 GB
    * - ``btn_ing``
      - RX2
-     - 474.0 ps
+     - 477.0 ps
      - 0
-     - 150,608
-     - 20,538.9
+     - 146,343
+     - 19,545.0
      - 0
-     - 4 min 28 s
+     - 14 min 36 s
      - 0.5 GB
    * - ``btn_ing``
      - TRX
-     - 384.1 ps
+     - 460.8 ps
      - 0
-     - 158,445
-     - 22,217.6
+     - 149,933
+     - 20,936.2
      - 0
-     - 4 min 35 s
+     - 16 min 22 s
      - 0.6 GB
    * - ``btn_lbuf``
      - RX2
@@ -261,8 +337,8 @@ of external delay:
   has 1,911.4 ps.
 - In ``btn_ing`` it runs from ``i_llr_tuser`` through the MCS map and the
   code check of ``btn_mcs_lookup`` to the output ``o_ref_inc``, in both
-  builds. The worst register path ends in ``fifo_err_r`` with 1,791.9 ps in
-  RX2 (from ``state_r``) and 1,740.5 ps in TRX (from ``beat_r``).
+  builds. The worst register path ends in ``fifo_err_r`` with 1,725.6 ps in
+  RX2 and 1,722.4 ps in TRX, from ``state_r``.
 
 The first run of ``btn_lbuf`` missed the clock in RX2 by 94.0 ps (TNS
 -11,609 ps, area 19,714.0 um2, 99.7 ps in TRX). All 200 failing endpoints
@@ -285,6 +361,121 @@ worst path runs from ``i_rst_n``, which the wrapper uses to gate the read
 enable of the odd bank, through two AND gates that each drive about 40
 tiles. The 40-tile nets are only buffered at placement, which has not been
 run for these units.
+
+Dispatcher, ROB and code table
+------------------------------
+
+The dispatcher, the ROB and the code table were run again with the unit flow
+at Z = 64, RX2, with the commands below and the RAMs on their macros. The
+tops will time them again once the core model exists.
+
+.. code-block:: sh
+
+   sh syn/units/run.sh btn_disp 64 1 FOLDER
+   sh syn/units/run.sh btn_rob 64 1 FOLDER
+   sh syn/units/run.sh btn_ctab 64 1 FOLDER
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Worst slack
+     - Worst register path
+     - Cells
+     - Area (um2)
+     - Macros
+     - Synthesis time
+     - Peak memory
+   * - ``btn_disp``
+     - 819.2 ps
+     - 1,637.7 ps
+     - 26,406
+     - 4,216.7
+     - 0
+     - 1 min 45 s
+     - 0.2 GB
+   * - ``btn_rob``
+     - 835.6 ps
+     - 1,566.0 ps
+     - 61,504
+     - 21,309.6
+     - 48
+     - 3 min 49 s
+     - 0.3 GB
+
+The code-table run had not finished when these figures were written down.
+The worst path of the dispatcher runs from ``i_head_valid`` to
+``o_head_pop``, with 750 ps of external delay at each end. Its worst register
+path runs from ``held_r`` into ``core_free_r``. In the ROB the worst path
+runs from ``i_rst_n`` to ``o_out_tvalid``, and the worst register path from
+``side_valid_r`` to the write pins of the result macros. The worst path from
+a macro output, into the output register of ``btn_rob_out``, has 2,052.7 ps.
+
+Ingress cells
+-------------
+
+The ingress of one port was 158,445 cells in TRX and 150,608 in RX2 at
+Z = 64 before the change below. In the TRX run 27,888 of the cells are flops,
+which give 10,240 um\ :sup:`2` of its 22,218 um\ :sup:`2`. ASAP7 has no
+flop with an enable and the flow excludes the clock-gating cells, so each
+flop that holds its value also gets a hold multiplexer, mapped as an AND2
+and an AO21 (23,339 and 30,251 cells). Buffers add 14,494. The rest is the
+datapath: lane masking and saturation, the funnel shifter, the merge of
+information and parity LLRs, and the header lookup.
+
+Most flops are word registers of 8 x Z LLRs (2,560 bits at Z = 64), one per
+pipeline stage, because every stage must hold its word while the next one
+stalls:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits at Z = 64 (TRX)
+     - Job
+   * - Beat FIFO in ``btn_ing``, two entries
+     - 2 x 2,880
+     - Beats taken on a registered TREADY
+   * - ``in_data_r``, ``in_keep_r``
+     - 2,880
+     - Input stage of the word builder
+   * - ``eng_tail_r``
+     - 640
+     - The 2 x Z LLRs that puncturing moves into the next word
+   * - ``c_current_r``
+     - 2,560
+     - Chunk stage
+   * - ``kept_r`` in ``btn_ing_shift``
+     - 2,840
+     - Coarse-shifted window between the two halves of the shifter
+   * - ``s_info_r``
+     - 2,560
+     - Information LLRs of the shift stage
+   * - ``delay1_r``, ``delay2_r``
+     - 2 x 2,560
+     - Shifted words of the last two steps, for whole words of shortening
+   * - ``out_data_r``
+     - 2,560
+     - Word written to the LLR buffer
+
+In RX2 the beat registers (the FIFO and the input stage) are half as wide,
+and a half-beat register pairs two beats into one chunk.
+
+The chunk stage kept the previous chunk in a register of its own
+(``c_previous_r``) as the low half of the shifter's window. Every chunk
+passes the shift stage exactly once and in order, so at each load of the
+shifter ``s_info_r`` already holds that previous chunk. The shifter now takes
+it from ``s_info_r`` and ``c_previous_r`` is gone. The words, their order and
+every cycle at the ports are unchanged. This saves one word register with its
+hold multiplexers. In TRX the ingress is now 149,933 cells (8,512 fewer),
+25,368 flops and 20,936 um\ :sup:`2` (5.8% less). In RX2 it is 146,343 cells
+(4,265 fewer), 22,330 flops and 19,545 um\ :sup:`2` (4.8% less). The unit
+table above gives these runs. Their run times of 15 and 16 minutes are
+those of a machine loaded with other jobs.
+
+We found no other register that copies another word. Removing one more
+would take a pipeline stage out and change the cycle timing at the ports,
+which we keep fixed.
 
 Statistics unit and register block
 -----------------------------------

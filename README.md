@@ -107,6 +107,8 @@ customer's figures and are not adjusted to results.
 | ROB occupancy peak, rate 3/4 with frames at cap 8 | within 72 entries | 72 | `make toptb-test` (`rob_peak`) |
 | Core timing, whole core at Z = 16, ASAP7 slow corner, synthesis only, RAMs as flops, on the core before its processes were split for the synthesis front end (same logic) | 2.5 ns | no negative slack, worst stage P0 with 835 ps | `make synth-core SYN_Z=16` |
 | Core modules at Z = 64 on their own (CNU, lane map) | 2.5 ns | 980 ps (CNU), 648 ps (lane map with a 500 ps input budget) | `make synth-core SYN_Z=64 SYN_TOP=btn_cnu` (or `btn_core_map`) |
+| Core and tops at Z = 64, ASAP7 slow corner, before placement: `btn_core` linked from its modules, `btn_trx` and `btn_rx2` with eight core models and the RAM macros | 2.5 ns | not reached, `btn_core_app` does not get through ABC (see known issues) | `make synth` |
+| Core at Z = 4 linked in OpenSTA from its four module netlists and its own logic | 2.5 ns | 798.2 ps, 192,514 cells, area 25,760.1 um2 | `make synth-core SYN_Z=4` |
 | Governor target: TRX, Z = 64, rate 3/4, early termination on, 3.95 dB (model mean 3.49 iterations), 2,000 back-to-back frames | TREADY high after the first frame, governor cuts in under 1% of frames | TREADY low for 0 cycles, 174 of 2,000 frames cut (8.7%), latency at most 337 cycles. Missed, see known issues | `make toptb-gov` |
 | Encoder throughput, rate 9/10, no shortening, source at three beats every five cycles | one coded beat every cycle, TREADY high for 2,000 frames | 5.00 cycles a frame over 2,000 frames at Z = 16 and 400 at Z = 64, TREADY low for 0 cycles | `make enc-test` |
 | Decoder and encoder at full load together, TRX rate 3/4, one bank, 300 frames each way | no stall on either side | LLR TREADY and encoder TREADY low for 0 cycles, no idle cycle on the coded output | `make enc-test` (duplex) |
@@ -115,7 +117,8 @@ customer's figures and are not adjusted to results.
 | Code coverage of the RTL, Verilator line and branch points after the exclusions of `dv/coverage/exclusions.txt`, Z = 16 top-level and unit runs | 90% of lines and of branches, every cover point of the test plan | 538 of 538 line points, 768 of 768 branch points (100%), 26 of 26 cover points hit | `make coverage` |
 | Mutants in CI, 36 planted one-line faults: the 30 first drawn (two of them replaced after their lines were removed), 3 for the encoder and 3 for the statistics | every fault caught, proved equivalent or waived with a reason | 33 caught, row 25 proved equivalent by eqy (Z = 4, two slots, submodules as black boxes, sby on the 8 of 105 partitions that differ, 42 s), row 34 proved equivalent from reset by a SymbiYosys miter and counted as a waiver, row 19 waived (not visible at the ports). 36 rows in 453 s within the CI run | `make mutants` |
 | Frame-path units at Z = 64 (dispatcher, ROB, code table, registers), RAMs as timed black boxes, on an earlier revision without the governor, dispatch policy and new registers | 2.5 ns | no negative slack, worst 645 ps (an input-to-output path of the dispatcher) | `make synth-units` |
-| Units at Z = 64 on their own, RAMs on macros, ASAP7 slow corner, before placement: statistics, register block, encoder, governor, ingress, LLR buffer | 2.5 ns | worst slack 961.7 ps (statistics), 675.2 ps (registers), 396.7 ps (encoder), 1,138.5 ps (governor), 384.1 ps (ingress, TRX), 116.0 ps (LLR buffer, RX2, after the write addresses were formed ahead of the port grant; -94.0 ps before) | `make synth-units` |
+| Units at Z = 64 on their own, RAMs on macros, ASAP7 slow corner, before placement: statistics, register block, encoder, governor, ingress, LLR buffer | 2.5 ns | worst slack 961.7 ps (statistics), 675.2 ps (registers), 396.7 ps (encoder), 1,138.5 ps (governor), 460.8 ps (ingress, TRX, 149,933 cells after one word register was removed; 158,445 before), 116.0 ps (LLR buffer, RX2, after the write addresses were formed ahead of the port grant; -94.0 ps before) | `make synth-units` |
+| Dispatcher and ROB at Z = 64 on their own, RX2, RAMs on macros, ASAP7 slow corner, before placement | 2.5 ns | worst slack 819.2 ps (dispatcher, an input-to-output path), 835.6 ps (ROB, 48 macros, from `i_rst_n` to `o_out_tvalid`) | `make synth-units` |
 
 ## Known issues
 
@@ -141,11 +144,13 @@ Targets missed or not measured:
   under 1% (`make toptb-gov`). The slot overhead of dispatch, load, unload
   arbitration and unload puts full-load capacity near 3.4 to 3.5 mean
   iterations, so threshold tuning alone cannot reach the target.
-- The whole core has not been synthesized at Z = 64. Two attempts ran out of
-  memory or time (the last stopped in technology mapping at 10.8 GB), so
-  `make synth` has produced no core or top timing report. The dispatcher,
-  ROB and code table have not been timed again on RAM macros. See
-  [doc/synthesis.rst](doc/synthesis.rst).
+- No core or top timing report exists at Z = 64. `make synth` now
+  synthesizes the core's heavy modules apart and links their netlists in
+  OpenSTA (run end to end at Z = 4), but the APP register module
+  `btn_core_app` does not get through ABC on this machine. The speed script
+  ran 38 minutes without finishing, and the area script was killed at 4.7 GB
+  after 31 minutes and stopped at 11.8 GB in a second run. The tops wait for
+  the core's port model. See [doc/synthesis.rst](doc/synthesis.rst).
 - The top with black-box cores at Z = 64 was timed (940 ps of slack) on an
   earlier revision only. The unit figures are before placement, where the
   nets that drive 40 RAM tiles carry no buffering yet.
