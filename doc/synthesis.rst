@@ -402,14 +402,26 @@ tops will time them again once the core model exists.
      - 48
      - 3 min 49 s
      - 0.3 GB
+   * - ``btn_ctab``
+     - 825.1 ps
+     - 1,516.6 ps
+     - 102,465
+     - 30,543.1
+     - 12
+     - 19 min 5 s
+     - 0.4 GB
 
-The code-table run had not finished when these figures were written down.
 The worst path of the dispatcher runs from ``i_head_valid`` to
 ``o_head_pop``, with 750 ps of external delay at each end. Its worst register
 path runs from ``held_r`` into ``core_free_r``. In the ROB the worst path
 runs from ``i_rst_n`` to ``o_out_tvalid``, and the worst register path from
 ``side_valid_r`` to the write pins of the result macros. The worst path from
 a macro output, into the output register of ``btn_rob_out``, has 2,052.7 ps.
+In the code table the worst path runs from ``i_in_frame`` to
+``o_commit_landed``, and the worst register path from ``open_r`` to the
+encoder copy's macros. A read of the decoder copy reaches ``o_row_rd_rows``
+with 1,475.4 ps. The run times are those of a machine loaded with other
+jobs. No path failed, so no RTL was changed.
 
 Ingress cells
 -------------

@@ -118,7 +118,7 @@ customer's figures and are not adjusted to results.
 | Mutants in CI, 36 planted one-line faults: the 30 first drawn (two of them replaced after their lines were removed), 3 for the encoder and 3 for the statistics | every fault caught, proved equivalent or waived with a reason | 33 caught, row 25 proved equivalent by eqy (Z = 4, two slots, submodules as black boxes, sby on the 8 of 105 partitions that differ, 42 s), row 34 proved equivalent from reset by a SymbiYosys miter and counted as a waiver, row 19 waived (not visible at the ports). 36 rows in 453 s within the CI run | `make mutants` |
 | Frame-path units at Z = 64 (dispatcher, ROB, code table, registers), RAMs as timed black boxes, on an earlier revision without the governor, dispatch policy and new registers | 2.5 ns | no negative slack, worst 645 ps (an input-to-output path of the dispatcher) | `make synth-units` |
 | Units at Z = 64 on their own, RAMs on macros, ASAP7 slow corner, before placement: statistics, register block, encoder, governor, ingress, LLR buffer | 2.5 ns | worst slack 961.7 ps (statistics), 675.2 ps (registers), 396.7 ps (encoder), 1,138.5 ps (governor), 460.8 ps (ingress, TRX, 149,933 cells after one word register was removed; 158,445 before), 116.0 ps (LLR buffer, RX2, after the write addresses were formed ahead of the port grant; -94.0 ps before) | `make synth-units` |
-| Dispatcher and ROB at Z = 64 on their own, RX2, RAMs on macros, ASAP7 slow corner, before placement | 2.5 ns | worst slack 819.2 ps (dispatcher, an input-to-output path), 835.6 ps (ROB, 48 macros, from `i_rst_n` to `o_out_tvalid`) | `make synth-units` |
+| Dispatcher, ROB and code table at Z = 64 on their own, RX2, RAMs on macros, ASAP7 slow corner, before placement | 2.5 ns | worst slack 819.2 ps (dispatcher, an input-to-output path), 835.6 ps (ROB, 48 macros, from `i_rst_n` to `o_out_tvalid`), 825.1 ps (code table, 12 macros) | `make synth-units` |
 
 ## Known issues
 
