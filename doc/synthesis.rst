@@ -224,7 +224,9 @@ technology mapping does not fit the machine:
   and was stopped.
 
 The front end and the coarse passes of the same run finish in about 20
-minutes with 2.2 GB. The other three modules and the core's own logic wait
+minutes with 2.2 GB. At Z = 16 the same module, with the area script, gives
+284,828 cells in 6 min 30 s with 2.7 GB peak (1,010.6 ps alone), so a fourfold
+Z puts ABC near 11 GB, as seen. The other three modules and the core's own logic wait
 behind it in ``make synth`` and have not been run at Z = 64. The next step is to split the APP array into
 submodules (per slot, or per group of lanes), which the flow then maps
 apart, or to map this module with a lighter ABC script than the flow's.
