@@ -113,6 +113,8 @@ customer's figures and are not adjusted to results.
 | Dispatcher and ROB with behavioural cores that have load and result stages, 2,000 frames at one every 5 cycles, rate 3/4, Z = 4, TRX and RX2, with and without a parked core, with cores parked in the cycle after a decision for them, and with more iterations than the cores can carry | every frame delivered in order with its own data, no core shown parked with a load on its way | 8 of 8 runs pass. Unload starts in consecutive cycles: 368 to 538 of the 2,000 in each run. In the runs with a core parked throughout or with the overload, slots sat free behind an empty load stage while a frame waited for 0.60 to 1.13 slot-cycles a frame | `make disp-test` |
 | Core timing, whole core at Z = 16, ASAP7 slow corner, synthesis only, RAMs as flops, on the core before its processes were split for the synthesis front end (same logic) | 2.5 ns | no negative slack, worst stage P0 with 835 ps | `make synth-core SYN_Z=16` |
 | Core modules at Z = 64 on their own (CNU, lane map) | 2.5 ns | 980 ps (CNU), 648 ps (lane map with a 500 ps input budget) | `make synth-core SYN_Z=64 SYN_TOP=btn_cnu` (or `btn_core_map`) |
+| Core and tops at Z = 64, ASAP7 slow corner, before placement: `btn_core` linked from its modules, `btn_trx` and `btn_rx2` with eight core models and the RAM macros | 2.5 ns | not reached, `btn_core_app` does not get through ABC (see known issues) | `make synth` |
+| Core at Z = 4 linked in OpenSTA from its four module netlists and its own logic | 2.5 ns | 798.2 ps, 192,514 cells, area 25,760.1 um2 | `make synth-core SYN_Z=4` |
 | Governor target: TRX, Z = 64, rate 3/4, early termination on, 3.95 dB (model mean 3.49 iterations), 2,000 back-to-back frames | TREADY high after the first frame, governor cuts in under 1% of frames | TREADY low for 0 cycles, 0 of 2,000 frames cut, latency at most 288 cycles (198.7 on average), LLR buffer peak 3 frames. A slot is held on average 3.90 cycles (at most 11) beyond 4 x M x iterations, a staged frame waits 0.75 cycles on average (at most 59) and a done slot 0.22 (at most 6) for the result stage | `make toptb-gov` |
 | Encoder throughput, rate 9/10, no shortening, source at three beats every five cycles | one coded beat every cycle, TREADY high for 2,000 frames | 5.00 cycles a frame over 2,000 frames at Z = 16 and 400 at Z = 64, TREADY low for 0 cycles | `make enc-test` |
 | Decoder and encoder at full load together, TRX rate 3/4, one bank, 300 frames each way | no stall on either side | LLR TREADY and encoder TREADY low for 0 cycles, no idle cycle on the coded output | `make enc-test` (duplex) |
@@ -122,7 +124,8 @@ customer's figures and are not adjusted to results.
 | Mutants in CI, 40 planted one-line faults: the 30 first drawn (two of them replaced after their lines were removed), 3 for the encoder, 3 for the statistics and 4 for the governor | every fault caught, proved equivalent or waived with a reason | 37 caught, rows 19 and 34 waived (not visible at the ports). Row 25's eqy proof (Z = 4, two slots, submodules as black boxes) ran past its 600 s limit with 92 of 105 partitions proved, so the target failed. 40 rows in 2,780 s, two at a time. Missed, see known issues | `make mutants` |
 | Frame-path units at Z = 64 (dispatcher, ROB, code table, registers), RAMs as timed black boxes, on an earlier revision without the governor, dispatch policy and new registers | 2.5 ns | no negative slack, worst 645 ps (an input-to-output path of the dispatcher) | `make synth-units` |
 | Dispatcher and ROB at Z = 64 on their own after the load and result stages were added, RAMs on macros, ASAP7 slow corner, before placement | 2.5 ns | worst slack 814.7 ps (dispatcher, RX2), 834.8 ps (ROB, TRX). The core choice tree arrives at 998.5 ps | `make synth-units` |
-| Units at Z = 64 on their own, RAMs on macros, ASAP7 slow corner, before placement: statistics, register block, encoder, governor, ingress, LLR buffer | 2.5 ns | worst slack 961.7 ps (statistics), 675.2 ps (registers), 396.7 ps (encoder), 1,138.5 ps (governor), 384.1 ps (ingress, TRX), 116.0 ps (LLR buffer, RX2, after the write addresses were formed ahead of the port grant; -94.0 ps before) | `make synth-units` |
+| Code table at Z = 64 on its own, RX2, RAMs on macros, ASAP7 slow corner, before placement | 2.5 ns | worst slack 825.1 ps, 102,465 cells, 12 macros | `make synth-units` |
+| Units at Z = 64 on their own, RAMs on macros, ASAP7 slow corner, before placement: statistics, register block, encoder, governor, ingress, LLR buffer | 2.5 ns | worst slack 961.7 ps (statistics), 675.2 ps (registers), 396.7 ps (encoder), 1,138.5 ps (governor), 460.8 ps (ingress, TRX, 149,933 cells after one word register was removed; 158,445 before), 116.0 ps (LLR buffer, RX2, after the write addresses were formed ahead of the port grant; -94.0 ps before) | `make synth-units` |
 | Gate level: reset from X of the TRX top with two cores at Z = 4, synthesized netlist (572,348 cells, 45 macros) in Icarus with the platform's cell models | every control output known when reset ends | TVALID, TREADY, PREADY, PSLVERR and the interrupt known on each of the 64 cycles after reset. Z = 16 not run, see known issues | `make gl-reset` |
 | Gate level: one top-level test on the synthesized netlist | `rates` passes | passed (40 frames) on the TRX top with two cores at Z = 16 with the LLR buffer's netlist and the rest in RTL, Verilator | `make gl-test` |
 | Layout, btn_lbuf (TRX) at Z = 16, 6,122 cells and 20 macros, ASAP7 WC and BC | every net routed, no DRC, no negative setup or hold slack | not reached. First run: stopped in CTS at 2,200 hold buffers (-202 ps into the macros' write data). Second run: through CTS (worst setup slack 1,101.7 ps), global routing congested (weighted 1.83 after placement) and not finished | `make pnr` |
@@ -170,11 +173,13 @@ Weaknesses of the slot turnover:
 
 Targets missed or not measured:
 
-- The whole core has not been synthesized at Z = 64. Two attempts ran out of
-  memory or time (the last stopped in technology mapping at 10.8 GB), so
-  `make synth` has produced no core or top timing report. The code table
-  has not been timed again on RAM macros. See
-  [doc/synthesis.rst](doc/synthesis.rst).
+- No core or top timing report exists at Z = 64. `make synth` now
+  synthesizes the core's heavy modules apart and links their netlists in
+  OpenSTA (run end to end at Z = 4), but the APP register module
+  `btn_core_app` does not get through ABC on this machine. The speed script
+  ran 38 minutes without finishing, and the area script was killed at 4.7 GB
+  after 31 minutes and stopped at 11.8 GB in a second run. The tops wait for
+  the core's port model. See [doc/synthesis.rst](doc/synthesis.rst).
 - The top with black-box cores at Z = 64 was timed (940 ps of slack) on an
   earlier revision only. The unit figures are before placement, where the
   nets that drive 40 RAM tiles carry no buffering yet.
