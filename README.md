@@ -39,7 +39,10 @@ internal buses and pipelines in [doc/architecture.rst](doc/architecture.rst).
   shifted domain, compressed 6-bit check messages in two one-port banks,
   order-preserving lane selection for any row of up to 32 blocks,
   full-iteration syndrome with early termination, and a per-stream iteration
-  limit input applied at every iteration boundary.
+  limit input applied at every iteration boundary. Each core has a one-frame
+  load stage and a one-frame result stage, so a slot turns over to its next
+  frame four cycles after it stops, and results are unloaded beside the
+  running slots.
 - A 72-entry reorder buffer with in-order delivery per stream, egress TKEEP on
   the last beat and the frame status on TUSER.
 - Two code-table banks of eight codes with per-code offset and layer order,
@@ -111,7 +114,7 @@ customer's figures and are not adjusted to results.
 | Backlog after a 600-cycle egress stall, rate 3/4, TRX, Z = 16 | LLR buffer back to its level before the stall | back after 98 cycles, no TREADY stall afterwards | `make toptb-test` (`dispatch_stall`) |
 | ROB occupancy peak, rate 3/4 with frames at cap 8 | within 72 entries | 72 | `make toptb-test` (`rob_peak`) |
 | Dispatcher and ROB with behavioural cores that have load and result stages, 2,000 frames at one every 5 cycles, rate 3/4, Z = 4, TRX and RX2, with and without a parked core, with cores parked in the cycle after a decision for them, and with more iterations than the cores can carry | every frame delivered in order with its own data, no core shown parked with a load on its way | 8 of 8 runs pass. Unload starts in consecutive cycles: 368 to 538 of the 2,000 in each run. In the runs with a core parked throughout or with the overload, slots sat free behind an empty load stage while a frame waited for 0.60 to 1.13 slot-cycles a frame | `make disp-test` |
-| Core timing, whole core at Z = 16, ASAP7 slow corner, synthesis only, RAMs as flops, on the core before its processes were split for the synthesis front end (same logic) | 2.5 ns | no negative slack, worst stage P0 with 835 ps | `make synth-core SYN_Z=16` |
+| Core timing, whole core at Z = 16, ASAP7 slow corner, synthesis only, RAMs as flops, on the core before its processes were split for the synthesis front end and before the load and result stages were added | 2.5 ns | no negative slack, worst stage P0 with 835 ps | `make synth-core SYN_Z=16` |
 | Core modules at Z = 64 on their own (CNU, lane map) | 2.5 ns | 980 ps (CNU), 648 ps (lane map with a 500 ps input budget) | `make synth-core SYN_Z=64 SYN_TOP=btn_cnu` (or `btn_core_map`) |
 | Core and tops at Z = 64, ASAP7 slow corner, before placement: `btn_core` linked from its modules, `btn_trx` and `btn_rx2` with eight core models and the RAM macros | 2.5 ns | not reached, `btn_core_app` does not get through ABC (see known issues) | `make synth` |
 | Core at Z = 4 linked in OpenSTA from its four module netlists and its own logic | 2.5 ns | 798.2 ps, 192,514 cells, area 25,760.1 um2 | `make synth-core SYN_Z=4` |
@@ -122,7 +125,6 @@ customer's figures and are not adjusted to results.
 | Formal proofs at Z = 4: ROB order and release, dispatcher order and bank use, code-table bank safety and commit landing, core completion bound, LLR buffer order and slot ownership (4 slots), ingress header references, slot takes, word order and frame completion (4 slots), encoder frame order and bank release (2 codes), no lost statistics update (4 entries), register block error counters and STAT read wait states (with the statistics unit at the product size); at the product size: governor limit range, step entry and return to 8, statistics event capture, snapshot interval and windowed mean | proved, every run decided | 20 of 20 proved (k-induction or PDR). With `-j2` at a load average near 20: 9 min 12 s, 1,044 s of proof time, of which the ingress, governor and encoder runs took 57 s | `make formal` |
 | Code coverage of the RTL: the line and branch totals that `verilator_coverage` prints for the points of `rtl/` after the exclusions of `dv/coverage/exclusions.txt`, each source point counted once over the Z = 16 top-level and unit runs | 90% of lines and of branches, every cover point of the test plan | 540 of 540 line points, 768 of 768 branch points (100%), 29 of 29 cover points hit. Without the exclusions 99.0% of lines and 99.3% of branches | `make coverage` |
 | Mutants in CI, 40 planted one-line faults: the 30 first drawn (two of them replaced after their lines were removed), 3 for the encoder, 3 for the statistics and 4 for the governor | every fault caught, proved equivalent or waived with a reason | 37 caught, rows 19 and 34 waived (not visible at the ports). Row 25's eqy proof (Z = 4, two slots, submodules as black boxes) ran past its 600 s limit with 92 of 105 partitions proved, so the target failed. 40 rows in 2,780 s, two at a time. Missed, see known issues | `make mutants` |
-| Frame-path units at Z = 64 (dispatcher, ROB, code table, registers), RAMs as timed black boxes, on an earlier revision without the governor, dispatch policy and new registers | 2.5 ns | no negative slack, worst 645 ps (an input-to-output path of the dispatcher) | `make synth-units` |
 | Dispatcher and ROB at Z = 64 on their own after the load and result stages were added, RAMs on macros, ASAP7 slow corner, before placement | 2.5 ns | worst slack 814.7 ps (dispatcher, RX2), 834.8 ps (ROB, TRX). The core choice tree arrives at 998.5 ps | `make synth-units` |
 | Code table at Z = 64 on its own, RX2, RAMs on macros, ASAP7 slow corner, before placement | 2.5 ns | worst slack 825.1 ps, 102,465 cells, 12 macros | `make synth-units` |
 | Units at Z = 64 on their own, RAMs on macros, ASAP7 slow corner, before placement: statistics, register block, encoder, governor, ingress, LLR buffer | 2.5 ns | worst slack 961.7 ps (statistics), 675.2 ps (registers), 396.7 ps (encoder), 1,138.5 ps (governor), 460.8 ps (ingress, TRX, 149,933 cells after one word register was removed; 158,445 before), 116.0 ps (LLR buffer, RX2, after the write addresses were formed ahead of the port grant; -94.0 ps before) | `make synth-units` |
@@ -223,20 +225,16 @@ Weaknesses found by review:
   port. The reset bench holds every input idle and checks control outputs
   only.
 
-- With the reset thresholds only one RX2 stream can reach a governor step
-  when both are overloaded, because the two share 16 buffer slots.
+- With the reset thresholds (9, 11, 13 and 15) only one RX2 stream can
+  reach a governor step when both are overloaded, because the two share 16
+  buffer slots. With thresholds of 4 to 10 both streams step and are cut
+  (`gov_rx2_both`).
 - A port whose source pauses in the middle of a frame keeps its stream's
   buffer reserve from the other stream until the frame ends.
-- In a trial merge of this dispatcher with the core that has load and
-  result stages, the RX2 top-level test `mixed_core` failed: the governor
-  cut two stream 0 frames to 6 iterations, which the test (run without the
-  model's iteration history) does not accept. The test passes on the design
-  before the load stages, and it fails the same way when a stream held back
-  by the other stream's core reserve does not count as waiting for the
-  cores. In the failing run stream 0 entered the first governor step at an
-  occupancy of 9 while both streams waited for the one unparked core, and
-  before the load stages no step was entered in this test. The cause has not
-  been found.
+- With the load stages, a stream that waits for the one unparked core is
+  held back by the cores, so the governor may step in `mixed_core` (RX2,
+  seven cores parked). The test checks each cut frame against the model's
+  iteration history, as the governor tests do.
 - The top-level twin of the governor wait rule (`a_wait_no_room`) checks
   TRX only, because the RX2 core reserve cannot be seen at the ports. The
   dispatcher proof checks it in both builds, with the reserve taken from the
