@@ -153,11 +153,24 @@ changed. Without ``ccache`` every row compiles in full.
 Results
 -------
 
-``make mutants MUTANTS_JOBS=2`` on this machine, shared with other jobs at a
-load of about 22 on eight cores, ran the 40 CI rows and their five baselines
-in 2,780 s. 37 rows were killed, rows 19 and 34 survived with their waivers,
-and row 25 ran past its 600 s limit with 92 of its 105 eqy partitions proved
-and none failed, so the target failed.
+The ``make mutants`` stage of a ``.ci/run`` on a clean clone, on this
+machine with other jobs beside it, ran the 46 CI rows and their five
+baselines in 1,068 s with four jobs. 44 rows were killed, row 25 was
+equivalent by eqy in 273 s under its own proof limit, and row 34 survived
+with its waiver, so the target passed.
+
+Row 19 (the core's phase counter counting down) was waived before the load
+and result stages were added. It is now caught by the ``queue`` set of the
+core unit suite: done slots leave out of stop order, and the bench's
+watchdog fires after 4,000 cycles with no load or unload. The turnover logic
+relies on the order in which slots own their phases, so its waiver was
+removed.
+
+An earlier run, ``make mutants MUTANTS_JOBS=2`` with the 40 rows drawn before
+the turnover rows, at a load of about 22 on eight cores, took 2,780 s. 37
+rows were killed, rows 19 and 34 survived with their waivers, and row 25 ran
+past the 600 s limit of a test run, which eqy rows then had, with 92 of its
+105 partitions proved and none failed, so the target failed then.
 
 The baselines built and ran in 27 s (statistics), 93 s and 118 s (core) and
 248 s and 259 s (top level). A top-level row took 68 s to 94 s and a core row
@@ -237,8 +250,6 @@ Waived rows
 ===  ==========================  ==========  ==========================================
 Row  Fault                       Verdict     Reason
 ===  ==========================  ==========  ==========================================
-19   core phase counts down      waived      Only changes which cycles each slot owns,
-                                             which is not visible at the ports.
 34   ``d_valid_r`` reset to 1    waived      Only selects forwarding into stage B,
                                              which is empty in reset and the cycle
                                              after it. A changed reset value is out

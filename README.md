@@ -122,9 +122,9 @@ customer's figures and are not adjusted to results.
 | Encoder throughput, rate 9/10, no shortening, source at three beats every five cycles | one coded beat every cycle, TREADY high for 2,000 frames | 5.00 cycles a frame over 2,000 frames at Z = 16 and 400 at Z = 64, TREADY low for 0 cycles | `make enc-test` |
 | Decoder and encoder at full load together, TRX rate 3/4, one bank, 300 frames each way | no stall on either side | LLR TREADY and encoder TREADY low for 0 cycles, no idle cycle on the coded output | `make enc-test` (duplex) |
 | Statistics update rate: every input port ending a frame in about four cycles of five with stalls and aborts, a one-beat egress frame every cycle, an encoder frame every three cycles, snapshots | no lost update | 4,576 counter reads a seed (832 under the worst load) equal to an independent Python model, up to 4 counter words written in one cycle, 3,084 updates of the same word in consecutive cycles (TRX seed 1), 3 seeds per build | `make stat-test` |
-| Formal proofs at Z = 4: ROB order and release, dispatcher order and bank use, code-table bank safety and commit landing, core completion bound, LLR buffer order and slot ownership (4 slots), ingress header references, slot takes, word order and frame completion (4 slots), encoder frame order and bank release (2 codes), no lost statistics update (4 entries), register block error counters and STAT read wait states (with the statistics unit at the product size); at the product size: governor limit range, step entry and return to 8, statistics event capture, snapshot interval and windowed mean | proved, every run decided | 20 of 20 proved (k-induction or PDR). With `-j2` at a load average near 20: 9 min 12 s, 1,044 s of proof time, of which the ingress, governor and encoder runs took 57 s | `make formal` |
-| Code coverage of the RTL: the line and branch totals that `verilator_coverage` prints for the points of `rtl/` after the exclusions of `dv/coverage/exclusions.txt`, each source point counted once over the Z = 16 top-level and unit runs | 90% of lines and of branches, every cover point of the test plan | 540 of 540 line points, 768 of 768 branch points (100%), 29 of 29 cover points hit. Without the exclusions 99.0% of lines and 99.3% of branches | `make coverage` |
-| Mutants in CI, 40 planted one-line faults: the 30 first drawn (two of them replaced after their lines were removed), 3 for the encoder, 3 for the statistics and 4 for the governor | every fault caught, proved equivalent or waived with a reason | 37 caught, rows 19 and 34 waived (not visible at the ports). Row 25's eqy proof (Z = 4, two slots, submodules as black boxes) ran past its 600 s limit with 92 of 105 partitions proved, so the target failed. 40 rows in 2,780 s, two at a time. Missed, see known issues | `make mutants` |
+| Formal proofs at Z = 4: ROB order and release, dispatcher order and bank use, code-table bank safety and commit landing, core completion bound, LLR buffer order and slot ownership (4 slots), ingress header references, slot takes, word order and frame completion (4 slots), encoder frame order and bank release (2 codes), no lost statistics update (4 entries), register block error counters and STAT read wait states (with the statistics unit at the product size); at the product size: governor limit range, step entry and return to 8, statistics event capture, snapshot interval and windowed mean | proved, every run decided | 20 of 20 proved (k-induction or PDR) within a `.ci/run`, the core completion bound counted from a frame's entry into its slot, with the load-stage and result-stage waits. Run alone with `-j2` at a load average near 20: 9 min 12 s, 1,044 s of proof time, of which the ingress, governor and encoder runs took 57 s | `make formal` |
+| Code coverage of the RTL: the line and branch totals that `verilator_coverage` prints for the points of `rtl/` after the exclusions of `dv/coverage/exclusions.txt`, each source point counted once over the Z = 16 top-level and unit runs | 90% of lines and of branches, every cover point of the test plan | 576 of 576 line points, 794 of 794 branch points (100%), 29 of 29 cover points hit, within a `.ci/run` | `make coverage` |
+| Mutants in CI, 46 planted one-line faults: the 30 first drawn (three of them replaced after their lines were removed), 3 for the encoder, 3 for the statistics, 4 for the governor and 6 for the load and result stages, the dispatcher and the ROB unload | every fault caught, proved equivalent or waived with a reason | 44 caught, row 25 proved equivalent by eqy (Z = 4, two slots, submodules as black boxes, 273 s under the 1,500 s limit of a proof), row 34 waived (not visible at the ports). 46 rows in 1,068 s within a `.ci/run` | `make mutants` |
 | Dispatcher and ROB at Z = 64 on their own after the load and result stages were added, RAMs on macros, ASAP7 slow corner, before placement | 2.5 ns | worst slack 814.7 ps (dispatcher, RX2), 834.8 ps (ROB, TRX). The core choice tree arrives at 998.5 ps | `make synth-units` |
 | Code table at Z = 64 on its own, RX2, RAMs on macros, ASAP7 slow corner, before placement | 2.5 ns | worst slack 825.1 ps, 102,465 cells, 12 macros | `make synth-units` |
 | Units at Z = 64 on their own, RAMs on macros, ASAP7 slow corner, before placement: statistics, register block, encoder, governor, ingress, LLR buffer | 2.5 ns | worst slack 961.7 ps (statistics), 675.2 ps (registers), 396.7 ps (encoder), 1,138.5 ps (governor), 460.8 ps (ingress, TRX, 149,933 cells after one word register was removed; 158,445 before), 116.0 ps (LLR buffer, RX2, after the write addresses were formed ahead of the port grant; -94.0 ps before) | `make synth-units` |
@@ -186,16 +186,10 @@ Targets missed or not measured:
   earlier revision only. The unit figures are before placement, where the
   nets that drive 40 RAM tiles carry no buffering yet.
 - CI takes longer than the ten minutes aimed at for lint, test and elab,
-  mostly to build the Z = 64 simulators. The whole of `.ci/run`, coverage
-  included, took 18 min 38 s and about 138 CPU minutes on a clean clone on
-  this 8-core machine (27 min 32 s and about 215 CPU minutes before the
-  simulators' hot code was compiled at `-O1` instead of Verilator's `-Os`).
-  The CI machine has run the same stages more slowly.
-- Mutants: row 25 is equivalent by eqy, but its proof takes about as long
-  as the 600 s limit of a row on a loaded machine. It ran past the limit in
-  `make mutants` (92 of 105 partitions proved, none failed), which fails
-  the target, and was proved in 432 s when run on its own. The eqy settings
-  we tried do not shorten it enough (see [doc/mutants.rst](doc/mutants.rst)).
+  mostly to build the Z = 64 simulators, and longer than the half hour aimed
+  at in all. The whole of `.ci/run` took 33 min 46 s and about 215 CPU
+  minutes on a clean clone on this 8-core machine, while long simulations
+  ran beside it.
 - Plain `assign` statements carry no Verilator line or branch point, so the
   logic they hold (most of the 495 `assign` statements in `rtl/`) is outside
   the coverage figure. Only a conditional operator in one is counted, as a
@@ -251,9 +245,9 @@ Weaknesses found by review:
   iteration boundary assumes the plan's one layer every four cycles.
 - At Z = 4 some information lengths are not whole bytes, so TKEEP rounds the
   last partial byte up.
-- Two mutants are waived: the core's phase counter direction (row 19) and
-  a reset value in the statistics unit (row 34). eqy cannot prove a changed
-  reset value, so the argument that row 34 cannot be seen is written in
-  [doc/mutants.rst](doc/mutants.rst) and no tool checks it.
+- One mutant is waived, a reset value in the statistics unit (row 34). eqy
+  cannot prove a changed reset value, so the argument that row 34 cannot be
+  seen is written in [doc/mutants.rst](doc/mutants.rst) and no tool checks
+  it.
 - The eqy proof of the saturation compare (row 25) holds at Z = 4 with two
   slots only.
