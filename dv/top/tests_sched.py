@@ -734,7 +734,11 @@ def t_gov_egress_stall(tb, frames=600, stalls=(2000, 1000)):
         tb.cmd(f"GOVSAMPLE {stall // 25} 0 20 {stream_mask(tb)}")
         tb.cmd(f"PRINT lbuf_occ_end_of_{stall}_stall {LBUF_OCC:x}")
         tb.read(ROB_OCC, ROB_DEPTH, 0xFF)
-        tb.read(CORE_STS, 0, 0xFF << 16)
+        # A slot's frame and the staged one behind it can each run to the
+        # cap, so only a stall of over twice 4 x M x 8 cycles leaves every
+        # core idle
+        if stall > 2 * 4 * 10 * 8:
+            tb.read(CORE_STS, 0, 0xFF << 16)
         tb.cmd("HOLD 0")
         tb.cmd(f"GOVSAMPLE 40 0 10 {stream_mask(tb)}")
         tb.idle(600)
