@@ -840,36 +840,48 @@ assertion of ``btn_rob_unload``. Row 13 (a dispatcher register reset to 1)
 stops both tests in the first cycles after power-on, which shows nothing
 about them in particular.
 
-Known failures of these tests
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Results with the load and result stages
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The slot turnover tests were written for cores with load and result stages.
-We ran them at Z = 16 on both builds on the design without stages, and three
-of them fail there. They are listed in ``TOPTB_TURNOVER_FAIL`` (and
-``gov_sink`` in ``TOPTB_SCHED_RX216_FAIL``) of ``dv/top/top.mk``, so
-``toptb-known-fail`` runs them and CI does not.
+On the design without stages ``park_staged``, ``gov_egress_stall`` and
+``gov_sink`` (RX2) failed, ``reconfig_long`` failed at Z = 64 on both builds
+(with one core parked the 28 slots left could not carry rate 9/10 at eight
+iterations, so frames were cut), and ``gov_load_long`` cut 174 of 2,000
+frames (8.70%).
 
-- ``park_staged``: with no load stage, a parked core holds only its four
-  slots. It drains as they stop, so CORE_STS shows every core parked 300
-  cycles after the park, and 4 x NUM_CORES frames (32) leave instead of 40.
-- ``gov_egress_stall``: GOV_STS reads limits of 6 and 4 from the first read
-  after the 2,000-cycle stall ends, while the cores are still empty. No frame
-  was cut in TRX, because the limit rose again before a frame reached it.
-- ``gov_sink`` in RX2: with the egress ready one cycle in three, stream 1
-  reads a limit of 6, although the cores are idle and the egress holds the
-  frames back. In TRX it passes, with no cut and a limit of 8 in all 100
-  reads.
+With the stages every test of the lists passes at Z = 16 on both builds, and
+these runs outside CI pass too:
 
-``reconfig_long`` fails at Z = 64 on both builds on the same design (``make
-toptb-reconfig``). From frame 247 of stream 0 in TRX and frame 150 of stream 1
-in RX2 on, frames stop after six or seven iterations. With one core parked,
-the 28 slots left cannot carry rate 9/10 at eight iterations on this design,
-so the buffer fills and the governor steps. Each run stopped at 20 errors, so
-its latency was not reported. ``gov_egress_stall_long`` fails on TRX at Z = 16
-for the reason given above for ``gov_egress_stall``, with a limit of 6 after
-the stalls of 3,000 and 600 cycles.
+=====================  ========  =============================================
+Test                   Build     Figures
+=====================  ========  =============================================
+gov_load_long          TRX Z64   2,000 frames, model mean 3.49 iterations, no
+                                 TREADY low cycle, no cut, latency at most 288
+                                 cycles, buffer peak 3 frames
+reconfig_long          TRX Z64   903 frames, 300 decoder and 150 encoder
+                                 commits, 453 coded frames, latency at most 161
+                                 cycles, no TREADY low cycle
+reconfig_long          RX2 Z64   903 frames a stream, 300 commits a stream,
+                                 latency at most 164 and 171 cycles
+gov_sink_long          TRX Z64   2,000 frames, no cut
+gov_egress_stall_long  TRX, RX2  No step during or after the stalls
+park_rotate_long       TRX, RX2  Every core seen parked
+=====================  ========  =============================================
 
-``gov_load_long`` (the governor target, outside CI) fails at Z = 64 on TRX.
-The 2,000 frames at 3.95 dB pass with no TREADY low cycle, but 174 of them
-(8.70%) are cut, against fewer than 1%, with the reset values of GOV_THR and
-GOV_LIM.
+Five tests were changed when they first ran on the design with stages,
+because their stimulus assumed a core without a load stage:
+
+- ``gov_inflight`` now fills every slot and every load stage before the
+  frame that waits, and enables the step that much earlier.
+- ``park_staged`` counts the frames delivered while parked 200 cycles after
+  the cores read parked, because the last results may still be in the ROB
+  when they do.
+- ``mixed_core`` checks governor cuts against the model's iteration history,
+  because with seven cores parked a waiting stream now steps the governor.
+- ``stat_mixed`` overloads with 100 frames instead of 60, because the load
+  stages absorb eight more frames before the buffer reaches the first
+  threshold.
+- ``gov_egress_stall_long`` expects every core idle only after stalls longer
+  than twice 4 x M x 8 cycles, because a slot's frame and the staged frame
+  behind it can each run to the cap.

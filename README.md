@@ -107,7 +107,8 @@ customer's figures and are not adjusted to results.
 | Item | Target | Measured | Make target |
 |---|---|---|---|
 | Throughput, TRX, rate 9/10, early termination off, 8 iterations, Z = 64 | TREADY high for 2,000 back-to-back frames (184.32 Gb/s) | 2,000 frames with TREADY low for 0 cycles after the first frame, 9,995 cycles from first to last TLAST (5.0 cycles a frame, 184.32 Gb/s at 400 MHz) | `make toptb-long` |
-| Latency, same run, last LLR to last information beat | 400 cycles | 157 cycles at most, 155.5 on average | `make toptb-long` |
+| Latency, same run, last LLR to last information beat | 400 cycles | 161 cycles at most, 159.5 on average. A slot was held 3.50 cycles on average (at most 5) beyond 4 x M x iterations, and no frame waited in a load or result stage | `make toptb-long` |
+| Reconfiguration at Z = 64: commits every third frame on both streams (TRX: the decoder stream and the encoder stream), every core parked and unparked in turn under full load, 903 frames a stream | no frame lost, duplicated, reordered or decoded with the wrong code, latency within 400 cycles | every frame bit-exact and in order, no TREADY low cycle. TRX: 300 decoder and 150 encoder commits, 453 coded frames checked, latency at most 161 cycles. RX2: 300 commits a stream, latency at most 164 and 171 cycles | `make toptb-reconfig` |
 | Accuracy, fixed-point model against floating layered sum-product at FER 1e-2, 5,000 frames a point | within 0.3 dB | 0.05 dB at rate 3/4, 0.08 dB at rate 9/10 | `make model` |
 | Bit-exactness of the RTL against the model | every frame | every frame checked by the core and top-level suites | `make test` |
 | Core completion, slot entry to stop | 4 x M x max_iter + 8 cycles | worst 325 of 328 cycles in the core unit suite, and a slot turn of exactly 4 cycles from the last P4 to the next frame's first P0 on every swap at a stop | `make core-test` |
