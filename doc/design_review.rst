@@ -249,16 +249,18 @@ and the plan before its design, with these results.
      - A step is entered only in a cycle in which the stream's head frame has
        a ROB entry available and no unparked core that the stream may load
        has an empty stage or a free slot.
-     - Not yet run: top-level tests with a throttled sink and with a long
-       egress stall at rate 3/4, with no governor cut.
+     - Top-level tests ``gov_sink`` (one beat in three) and
+       ``gov_egress_stall``, both builds, no governor cut, and their long
+       versions outside CI.
    * - 20
      - The slot budget counted one cycle of overhead as 0.1 mean iterations
        at rate 3/4 (it is 0.025), and the rate 9/10 row used 14 cycles.
      - Low
      - Figures corrected. The rate 9/10 overhead is budgeted at 12 cycles or
        less, so that full load holds with one core parked.
-     - ``make toptb-long`` and the reconfiguration run report the measured
-       overhead.
+     - ``make toptb-long``: a slot held 3.50 cycles on average (at most 5)
+       beyond its iterations at rate 9/10. ``make toptb-reconfig``: 3.45 and
+       3.55 on average.
    * - 21
      - RX2 at rate 3/4 with both ports at full load. If stage loads are
        checked against open slots, no stage is loaded at saturation, the
@@ -271,8 +273,10 @@ and the plan before its design, with these results.
        the slot. Each unparked core has SLOTS + 1 units, the reserve is
        checked at the stage load, and the core reports the stream of every
        frame that leaves a slot.
-     - Not yet run: RX2 at rate 3/4 with both ports full and stream 1 at low
-       SNR, with and without a parked core.
+     - ``make disp-test`` (RX2 with reserves, parked cores and overload,
+       behavioural cores), the dispatcher proof of the wait rule, and
+       ``gov_rx2_both``. The exact case, stream 0 at the target point and
+       stream 1 at low SNR with and without a parked core, has not been run.
    * - 22
      - A staged frame enters a slot only when a slot stops and the result
        stage is free, so "the longest remaining run of its core's slots" is
@@ -286,8 +290,9 @@ and the plan before its design, with these results.
        SLOTS unload rounds and the stage wait the earliest stop plus one
        round.
      - ``queue`` set of ``make core-test`` (four slots stop in consecutive
-       owned cycles with unloads held back, and leave in stop order). Not
-       yet run: a formal bound with four slots and a top-level burst.
+       owned cycles with unloads held back, and leave in stop order) and
+       top-level test ``turn_burst``. Not yet run: a formal bound with four
+       slots.
    * - 23
      - Rate 3/4 at 91% load. When no core has a free slot, a head frame sent
        to any core with an empty stage can wait a whole run there, the ROB
@@ -297,9 +302,9 @@ and the plan before its design, with these results.
      - When no core has a free slot, the frame goes to the core whose next
        stop is nearest by its own bound, which each core exports from a
        register.
-     - Not yet run: the long rate 3/4 run reports ROB-full stall cycles and
-       the largest stage wait, and the reconfiguration run the largest
-       latency.
+     - ``make toptb-gov`` reports the largest stage wait (59 cycles) and
+       ``make toptb-reconfig`` the largest latency (171 cycles). ROB-full
+       stall cycles are not reported.
    * - 24
      - The new frame's first P0 in the cycle of the old frame's last P4
        either leaves the phase schedule or rotates by the old frame's
@@ -320,5 +325,6 @@ and the plan before its design, with these results.
      - A core reads parked only when its park bit is set and it has no
        decided load, no staged frame, no frame in a slot and no result
        waiting.
-     - Not yet run: park in the cycle after a decision for that core, and
-       park with every slot free and the result stage full.
+     - ``make disp-test`` (a core parked in the cycle after a decision for
+       it) and top-level test ``park_staged``. Park with every slot free and
+       the result stage full is not a directed case.
