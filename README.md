@@ -188,9 +188,8 @@ Targets missed or not measured:
   nets that drive 40 RAM tiles carry no buffering yet.
 - CI takes longer than the ten minutes aimed at for lint, test and elab,
   mostly to build the Z = 64 simulators, and longer than the half hour aimed
-  at in all. The whole of `.ci/run` took 33 min 46 s and about 215 CPU
-  minutes on a clean clone on this 8-core machine, while long simulations
-  ran beside it.
+  at in all. The whole of `.ci/run` took 28 min 27 s and about 217 CPU
+  minutes on a clean clone on this 8-core machine.
 - Plain `assign` statements carry no Verilator line or branch point, so the
   logic they hold (most of the 495 `assign` statements in `rtl/`) is outside
   the coverage figure. Only a conditional operator in one is counted, as a
