@@ -77,6 +77,16 @@ def model_figure(tb, name, iterations):
     tb.cmd(f"FIG model_{name}_mean_iterations {np.mean(iterations):.3f} over {len(iterations)}")
 
 
+def held_awgn_load(tb, count, ebn0, step=0.0):
+    """count frames a port at ebn0 (less step for each later port), sent back to back."""
+    for p in range(tb.ports):
+        tb.hold(p)
+        iterations = awgn_block(tb, p, count, ebn0 - step * p)
+        model_figure(tb, f"stream{p}", iterations)
+    for p in range(tb.ports):
+        tb.release(p)
+
+
 def frame_with_limit(tb, port, entry, limit):
     """A random-LLR frame whose expected result has the limit seen at each boundary.
 
@@ -107,12 +117,7 @@ def t_gov_load(tb, frames=300):
     """
     one_code(tb)
     tb.backpressure(100, 0, 0)
-    for p in range(tb.ports):
-        tb.hold(p)
-        iterations = awgn_block(tb, p, frames, TARGET_EBN0[tb.z])
-        model_figure(tb, f"stream{p}", iterations)
-    for p in range(tb.ports):
-        tb.release(p)
+    held_awgn_load(tb, frames, TARGET_EBN0[tb.z])
     tb.cmd("GMARK")
     tb.end(100000)
     for p in range(tb.ports):
@@ -132,16 +137,9 @@ def t_gov_overload(tb, frames=300):
     one_code(tb)
     # The RX2 streams share 16 slots, so at the reset thresholds only one of
     # them can reach step 0. Lower thresholds let both enter a step.
-    if tb.build == "rx2":
-        for s in streams(tb):
-            tb.write(GOV_THR[s], gov_thr(4, 6, 8, 10))
+    rx2_thresholds(tb)
     tb.backpressure(100, 0, 0)
-    for p in range(tb.ports):
-        tb.hold(p)
-        iterations = awgn_block(tb, p, frames, OVERLOAD_EBN0[tb.z])
-        model_figure(tb, f"stream{p}", iterations)
-    for p in range(tb.ports):
-        tb.release(p)
+    held_awgn_load(tb, frames, OVERLOAD_EBN0[tb.z])
     tb.cmd("GMARK")
     tb.idle(1500)
     tb.cmd(f"PRINT lbuf_occ_under_overload {LBUF_OCC:x}")
@@ -271,12 +269,7 @@ def t_gov_stall(tb, frames=None):
     one_code(tb)
     tb.backpressure(100, 0, 0)
     frames = frames or 700 // tb.ports
-    for p in range(tb.ports):
-        tb.hold(p)
-        iterations = awgn_block(tb, p, frames, TARGET_EBN0[tb.z])
-        model_figure(tb, f"stream{p}", iterations)
-    for p in range(tb.ports):
-        tb.release(p)
+    held_awgn_load(tb, frames, TARGET_EBN0[tb.z])
     tb.idle(400)
     for stall in (300, 600):
         tb.cmd("GMARK")
@@ -689,12 +682,7 @@ def t_gov_sink(tb, frames=600):
     # A stall of two cycles in every three leaves one beat in three
     tb.backpressure(100, 3, 2)
     per_port = frames // tb.ports
-    for p in range(tb.ports):
-        tb.hold(p)
-        iterations = awgn_block(tb, p, per_port, TARGET_EBN0[tb.z])
-        model_figure(tb, f"stream{p}", iterations)
-    for p in range(tb.ports):
-        tb.release(p)
+    held_awgn_load(tb, per_port, TARGET_EBN0[tb.z])
     tb.cmd("GMARK")
     tb.idle(600)
     tb.cmd(f"GOVSAMPLE {per_port * tb.ports // 6} 0 20 {stream_mask(tb)}")
@@ -721,12 +709,7 @@ def t_gov_egress_stall(tb, frames=600, stalls=(2000, 1000)):
     rx2_thresholds(tb)
     tb.backpressure(100, 0, 0)
     per_port = frames // tb.ports
-    for p in range(tb.ports):
-        tb.hold(p)
-        iterations = awgn_block(tb, p, per_port, LIGHT_EBN0[tb.z])
-        model_figure(tb, f"stream{p}", iterations)
-    for p in range(tb.ports):
-        tb.release(p)
+    held_awgn_load(tb, per_port, LIGHT_EBN0[tb.z])
     tb.cmd("GMARK")
     tb.idle(500)
     for stall in stalls:
@@ -761,12 +744,7 @@ def t_gov_rx2_both(tb, frames=300):
     one_code(tb)
     rx2_thresholds(tb)
     tb.backpressure(100, 0, 0)
-    for p in range(2):
-        tb.hold(p)
-        iterations = awgn_block(tb, p, frames, OVERLOAD_EBN0[tb.z] - 0.2 * p)
-        model_figure(tb, f"stream{p}", iterations)
-    for p in range(2):
-        tb.release(p)
+    held_awgn_load(tb, frames, OVERLOAD_EBN0[tb.z], 0.2)
     tb.cmd("GMARK")
     tb.idle(800)
     tb.cmd("GOVSAMPLE 300 3 4 0")
