@@ -14,7 +14,7 @@ module btn_disp
     input logic i_clk,
     input logic i_rst_n,
 
-    // LBUF ARRIVAL FIFO HEADS AND READ PORT
+    // LBUF ARRIVAL FIFO HEADS AND READ PORT, reads a cycle ahead
     input  logic        [          NUM_STREAMS-1:0]                  i_head_valid,
     input  logic        [          NUM_STREAMS-1:0][LBUF_SLOT_W-1:0] i_head_slot,
     input  frame_desc_t [          NUM_STREAMS-1:0]                  i_head_desc,
@@ -455,31 +455,43 @@ module btn_disp
 
   // READ ISSUE
   logic                          rd_valid_r;
+  logic                          rd_valid_nxt;
   logic        [            1:0] rd_beat_r;
+  logic        [            1:0] rd_beat_nxt;
   logic        [LBUF_SLOT_W-1:0] rd_lbuf_slot_r;
+  logic        [LBUF_SLOT_W-1:0] rd_lbuf_slot_nxt;
   logic                          rd_bank_r;
   logic        [     CODE_W-1:0] rd_code_r;
   logic        [     CORE_W-1:0] rd_core_r;
   core_frame_t                   rd_frame_r;
+
+  always_comb begin
+    rd_valid_nxt     = rd_valid_r;
+    rd_beat_nxt      = rd_beat_r;
+    rd_lbuf_slot_nxt = rd_lbuf_slot_r;
+    if (issue_valid_r) begin
+      rd_valid_nxt     = 1'b1;
+      rd_beat_nxt      = '0;
+      rd_lbuf_slot_nxt = issue_lbuf_slot_r;
+    end else if (rd_valid_r) begin
+      rd_valid_nxt = (rd_beat_r != LAST_BEAT);
+      rd_beat_nxt  = rd_beat_r + 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_valid_r <= 1'b0;
       rd_beat_r  <= '0;
     end else begin
-      if (issue_valid_r) begin
-        rd_valid_r <= 1'b1;
-        rd_beat_r  <= '0;
-      end else if (rd_valid_r) begin
-        rd_valid_r <= (rd_beat_r != LAST_BEAT);
-        rd_beat_r  <= rd_beat_r + 1'b1;
-      end
+      rd_valid_r <= rd_valid_nxt;
+      rd_beat_r  <= rd_beat_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
+    rd_lbuf_slot_r <= rd_lbuf_slot_nxt;
     if (issue_valid_r) begin
-      rd_lbuf_slot_r <= issue_lbuf_slot_r;
       rd_bank_r      <= issue_bank_r;
       rd_code_r      <= issue_code_r;
       rd_core_r      <= issue_core_r;
@@ -488,9 +500,11 @@ module btn_disp
     end
   end
 
-  assign o_lbuf_rd_en     = rd_valid_r;
-  assign o_lbuf_rd_slot   = rd_lbuf_slot_r;
-  assign o_lbuf_rd_pair   = rd_beat_r;
+  // The LLR buffer registers its read addresses beside its RAM tiles, so it
+  // gets each read one cycle ahead.
+  assign o_lbuf_rd_en     = rd_valid_nxt;
+  assign o_lbuf_rd_slot   = rd_lbuf_slot_nxt;
+  assign o_lbuf_rd_pair   = rd_beat_nxt;
   assign o_lbuf_free      = rd_valid_r & (rd_beat_r == LAST_BEAT);
   assign o_lbuf_free_slot = rd_lbuf_slot_r;
 
@@ -672,7 +686,7 @@ module btn_disp
     o_lbuf_rd_en |-> (o_lbuf_rd_pair <= LAST_BEAT));
   a_free_last_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_lbuf_free |-> o_lbuf_rd_en && (o_lbuf_rd_pair == LAST_BEAT));
+    o_lbuf_free |-> prev_read_r && (prev_pair_r == LAST_BEAT) && (prev_slot_r == o_lbuf_free_slot));
   a_load_one_core :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_load_valid));
   a_load_beats :

@@ -36,7 +36,7 @@ module btn_lbuf
     output frame_desc_t [NUM_STREAMS-1:0]             o_head_desc,
     input  logic        [NUM_STREAMS-1:0]             i_head_pop,
 
-    // LOAD READ: words 2 x pair and 2 x pair + 1, one cycle later
+    // LOAD READ: words 2 x pair and 2 x pair + 1, two cycles after the request
     input  logic                             i_rd_en,
     input  logic [               SLOT_W-1:0] i_rd_slot,
     input  logic [                      1:0] i_rd_pair,
@@ -249,8 +249,10 @@ module btn_lbuf
   logic [  NUM_PORTS-1:0][ ODD_ADDR_W-1:0] port_odd_addr;
   logic [EVEN_ADDR_W-1:0]                  even_wr_addr;
   logic [ ODD_ADDR_W-1:0]                  odd_wr_addr;
-  logic [EVEN_ADDR_W-1:0]                  even_rd_addr;
-  logic [ ODD_ADDR_W-1:0]                  odd_rd_addr;
+  logic                                    even_rd_en_r;
+  logic                                    odd_rd_en_r;
+  logic [EVEN_ADDR_W-1:0]                  even_rd_addr_r;
+  logic [ ODD_ADDR_W-1:0]                  odd_rd_addr_r;
   logic [     WORD_W-1:0]                  even_rd_data;
   logic [     WORD_W-1:0]                  odd_rd_data;
 
@@ -271,8 +273,25 @@ module btn_lbuf
 
   assign even_wr_addr = port_even_addr[wr_port];
   assign odd_wr_addr  = port_odd_addr[wr_port];
-  assign even_rd_addr = even_addr(i_rd_slot, i_rd_pair);
-  assign odd_rd_addr  = odd_addr(i_rd_slot, i_rd_pair[0]);
+
+  // READ REQUEST
+  // Each read address bit drives every tile of its bank, so it comes straight
+  // from a register and the address arithmetic sits a cycle ahead of it. Pair
+  // 2 has no odd word, so the odd bank is not read for it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      even_rd_en_r <= 1'b0;
+      odd_rd_en_r  <= 1'b0;
+    end else begin
+      even_rd_en_r <= i_rd_en;
+      odd_rd_en_r  <= i_rd_en && !i_rd_pair[1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    even_rd_addr_r <= even_addr(i_rd_slot, i_rd_pair);
+    odd_rd_addr_r  <= odd_addr(i_rd_slot, i_rd_pair[0]);
+  end
 
   btn_ram_1r1w #(
       .WIDTH(WORD_W),
@@ -283,12 +302,11 @@ module btn_lbuf
       .i_wr_en  (wr_en && !wr_word[0]),
       .i_wr_addr(even_wr_addr),
       .i_wr_data(wr_data),
-      .i_rd_en  (i_rd_en),
-      .i_rd_addr(even_rd_addr),
+      .i_rd_en  (even_rd_en_r),
+      .i_rd_addr(even_rd_addr_r),
       .o_rd_data(even_rd_data)
   );
 
-  // Pair 2 has no odd word, so the odd bank is not read for it.
   btn_ram_1r1w #(
       .WIDTH(WORD_W),
       .DEPTH(ODD_DEPTH)
@@ -298,8 +316,8 @@ module btn_lbuf
       .i_wr_en  (wr_en && wr_word[0]),
       .i_wr_addr(odd_wr_addr),
       .i_wr_data(wr_data),
-      .i_rd_en  (i_rd_en && !i_rd_pair[1]),
-      .i_rd_addr(odd_rd_addr),
+      .i_rd_en  (odd_rd_en_r),
+      .i_rd_addr(odd_rd_addr_r),
       .o_rd_data(odd_rd_data)
   );
 
