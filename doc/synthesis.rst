@@ -90,7 +90,7 @@ constraints on its pins, but only the linked core and the linked tops
 decide. The core report lists the worst ten endpoints, the worst path of
 each pipeline stage and the worst paths into and out of the check-message
 banks. The top report lists the worst paths into and out of the cores and
-the macros. Reports of the paths through the pins of each module or unit
+the macros, and the worst path into the read address of the LLR buffer. Reports of the paths through the pins of each module or unit
 instance took minutes each at Z = 64, so they were dropped. Inputs and
 outputs of the core and the tops carry 20% of the period as external delay
 (30% for a unit alone).
@@ -224,20 +224,20 @@ loaded machine.
      - 12 min 18 s, 7.9 GB, stopped once the model was written
      - ``make synth``
    * - ``btn_trx`` at Z = 64
-     - -107.1 ps
-     - 568,312 (8 core models)
+     - 369.7 ps
+     - 568,193 (8 core models)
      - 172, and 24 in each core
-     - 2,846,429.5 um\ :sup:`2` with the cores
-     - 1 min 26 s, 0.2 GB (glue)
-     - stopped in the per-unit reports after 5 min 37 s at 2.3 GB
+     - 2,846,422.1 um\ :sup:`2` with the cores
+     - 48 s, 0.2 GB (glue)
+     - 1 min 25 s, 2.2 GB
      - ``make synth``
    * - ``btn_rx2`` at Z = 64
-     - 3.1 ps
-     - 553,404 (8 core models)
+     - 760.0 ps
+     - 553,262 (8 core models)
      - 164, and 24 in each core
-     - 2,844,470.6 um\ :sup:`2` with the cores
-     - 1 min 50 s, 0.2 GB (glue)
-     - stopped in the per-unit reports after 2 min 45 s at 2.3 GB
+     - 2,844,457.1 um\ :sup:`2` with the cores
+     - 51 s, 0.2 GB (glue)
+     - 53 s, 2.1 GB
      - ``make synth``
 
 The core is one netlist of its own logic (138,576 cells) and seven module
@@ -302,18 +302,39 @@ restructure. The timing run of the linked core holds 6.8 GB once the design
 is linked and timed.
 
 The top is linked from 21,079 cells of glue, the unit netlists and eight
-core models. Its worst path runs from ``o_lbuf_free_slot[3]`` of the
-dispatcher to the read address of the even bank of the LLR buffer
-(-107.1 ps). The dispatcher's output drives 42 loads from one ``BUFx2``
-(674.1 ps), which the dispatcher run alone does not see, and in the buffer
-one ``AOI21x1`` drives the address pin of all 40 tiles (1,537.5 ps). Both
-nets get their buffer trees only at placement, which has not been run at
-Z = 64. We did not change the RTL for this path in this round, so it stays
-open. In ``btn_rx2`` the same path, from ``o_lbuf_free_slot[0]``, meets the
-clock with 3.1 ps, because a ``NOR2x1`` drives the 40 tiles there
-(1,351.6 ps). Both top timing runs were stopped in the per-unit reports
-once the worst slack was written, and those reports have since been
-dropped from ``syn/top/report.tcl``.
+core models. The top rows come from the link runs after the change to the
+LLR buffer read below, with the dispatcher and buffer netlists mapped again
+and the core model of the core row.
+
+Before that change ``btn_trx`` missed the clock by 107.1 ps (568,312
+cells) and ``btn_rx2`` met it with 3.1 ps (553,404 cells), both on the
+path from the dispatcher's read slot (``o_lbuf_free_slot``, the same
+register as ``o_lbuf_rd_slot``) through the address arithmetic of the
+buffer to the read address of the even bank. In TRX the dispatcher's output
+drove 42 loads from one ``BUFx2`` (674.1 ps), which the dispatcher run
+alone does not see, and one ``AOI21x1`` drove the address pin of all 40
+tiles (1,537.5 ps). Yosys does not see the loads inside the macros, so
+neither net had a buffer tree.
+
+The buffer now registers the even and odd read addresses and read enables
+next to its tiles, and the dispatcher gives it each read one cycle ahead
+(the next value of its read registers), so every read still happens in
+the same cycle as before and the load data, the free and every port cycle
+are unchanged. Each read address bit now comes from one ``DFFHQx4`` that
+drives the 40 tiles directly and arrives at 424.1 ps (2,025.9 ps of slack
+in RX2). The worst path of both tops is now the write address from the
+ingress:
+
+- ``btn_trx``, 369.7 ps: ``o_wr_slot[3]`` of the ingress drives 44 loads
+  (427.4 ps), and one ``AOI21x1`` drives bit 5 of the even write address
+  into the 40 tiles (1,442.7 ps).
+- ``btn_rx2``, 760.0 ps: the write valid of port 0 passes the grant and a
+  buffer chain, and one ``AO21x1`` drives bit 0 of the odd write address
+  into the 40 tiles (1,309.3 ps).
+
+These nets still get their buffer trees only at placement, which has not
+been run at Z = 64. The worst hold path, from the ingress word into the
+tiles, has 54.9 ps in TRX and 55.4 ps in RX2 with ideal clocks.
 
 The timing run of the core was stopped once the worst slack and the port
 model were written, to leave memory for the top runs. The stage figures
@@ -387,19 +408,19 @@ wherever the parameters are the same.
      - 0.2 GB
    * - ``btn_disp``
      - TRX
-     - 812.2 ps
-     - 23,884
+     - 857.0 ps
+     - 23,839
      - 0
-     - 3,955.9
-     - 20 s
+     - 3,952.2
+     - 24 s
      - 0.2 GB
    * - ``btn_disp``
      - RX2
-     - 814.7 ps
-     - 27,130
+     - 791.1 ps
+     - 27,068
      - 0
-     - 4,311.1
-     - 1 min 16 s
+     - 4,303.3
+     - 32 s
      - 0.2 GB
    * - ``btn_enc``
      - TRX
@@ -419,11 +440,11 @@ wherever the parameters are the same.
      - 0.6 GB
    * - ``btn_lbuf``
      - TRX
-     - 151.2 ps
-     - 6,252
+     - 232.5 ps
+     - 6,178
      - 80
-     - 19,174.2
-     - 23 s
+     - 19,170.5
+     - 21 s
      - 0.2 GB
    * - ``btn_rob``
      - TRX
@@ -459,11 +480,11 @@ wherever the parameters are the same.
      - 0.5 GB
    * - ``btn_lbuf``
      - RX2
-     - 116.0 ps
-     - 12,667
+     - 121.3 ps
+     - 12,587
      - 80
-     - 19,729.7
-     - 30 s
+     - 19,724.1
+     - 25 s
      - 0.2 GB
    * - ``btn_rob``
      - RX2
@@ -566,21 +587,21 @@ the governor have no RAM.
      - 0.6 GB
    * - ``btn_lbuf``
      - RX2
-     - 116.0 ps
+     - 121.3 ps
      - 0
-     - 12,667
-     - 19,729.7
+     - 12,587
+     - 19,724.1
      - 80
-     - 31 s
+     - 16 s
      - 0.2 GB
    * - ``btn_lbuf``
      - TRX
-     - 151.2 ps
+     - 232.5 ps
      - 0
-     - 6,252
-     - 19,174.2
+     - 6,178
+     - 19,170.5
      - 80
-     - 20 s
+     - 11 s
      - 0.2 GB
 
 The worst paths of the governor and the ingress start at inputs with 750 ps
@@ -603,18 +624,23 @@ and word, and ended in the adder for slot x 3 + word / 2, which drives the
 673 ps) and each even address bit (40 tiles, 671 ps).
 
 We now form the even and odd write addresses of each port ahead of the
-grant, so the grant only selects one of them. Behaviour is unchanged. The
-rows above are from the runs after that change, which meet the clock with
-116.0 ps in RX2 and 151.2 ps in TRX. In RX2 the worst path still starts at a
-port's write valid, but it now passes only the grant and a buffer chain
+grant, so the grant only selects one of them. Behaviour is unchanged. This
+change met the clock with 116.0 ps in RX2 and 151.2 ps in TRX. A first run
+of it, before the address arithmetic was moved into a shared function, gave
+150.8 ps, so the figure moves by tens of picoseconds with the mapping of
+these nets.
+
+The read addresses are now registered in the buffer as well (see the top
+results above), and the dispatcher requests each read a cycle ahead. The
+rows above are from the runs after that change. In RX2 the worst path still
+starts at a port's write valid and passes the grant and a buffer chain
 before bit 0 of the odd write address, a single AO21 cell that drives the 40
-tiles (1,309 ps). A first run of the same change, before the address
-arithmetic was moved into a shared function, gave 150.8 ps, so the figure
-moves by tens of picoseconds with the mapping of these nets. In TRX the
-worst path runs from ``i_rst_n``, which the wrapper uses to gate the read
-enable of the odd bank, through two AND gates that each drive about 40
-tiles. The 40-tile nets are only buffered at placement, which has not been
-run for these units.
+tiles (1,309.3 ps). In TRX it runs from ``i_wr_slot`` to bit 4 of the even
+write address, where one AO21 cell drives the 40 tiles (1,297.5 ps). The
+read enables and addresses now come from registers, so the earlier TRX path
+from ``i_rst_n`` through the read enable of the odd bank has dropped out of
+the worst paths. The 40-tile nets are only buffered at placement, which has
+not been run for these units.
 
 Dispatcher and ROB
 ------------------
@@ -645,12 +671,12 @@ tiles, and the area includes them.
      - Peak memory
    * - ``btn_disp``
      - RX2
-     - 814.7 ps
+     - 791.1 ps
      - 0
-     - 27,130
-     - 4,311.1
+     - 27,068
+     - 4,303.3
      - 0
-     - 1 min 22 s
+     - 22 s
      - 0.2 GB
    * - ``btn_rob``
      - TRX
@@ -665,8 +691,10 @@ tiles, and the area includes them.
 The worst paths of both start at inputs with 750 ps of external delay and
 end at outputs: the FIFO head valid to ``o_head_pop`` in ``btn_disp``, and
 the reset to ``o_out_tvalid`` in ``btn_rob``. In ``btn_disp`` the worst
-register path is the core choice tree, from the key registers to the
-candidate, which arrives at 998.5 ps. The free-unit sum arrives at 997.8 ps.
+register path is the free-unit sum, which arrives at 986.2 ps, and the core
+choice tree, from the key registers to the candidate, arrives at 964.4 ps.
+The dispatcher row is from the run after the load reads were moved a cycle
+ahead (998.5 ps and 997.8 ps for the two paths before).
 In ``btn_rob`` the worst register path, from the read flag of the egress
 buffer to the result RAMs, arrives at 895.9 ps.
 

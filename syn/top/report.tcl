@@ -56,4 +56,16 @@ if {[llength $macros] > 0} {
   puts "STAGE macro_out"
   report_checks -path_delay max -from [get_pins -of_objects $macros -filter "direction == output"] \
     -fields {fanout} -digits 1
+
+  # The read address of the LLR buffer drives 40 tiles a bank
+  set lbuf_read {}
+  foreach pin [get_pins -of_objects $macros -filter "direction == input"] {
+    if {[string match "*u_lbuf/*/raddr_in*" [get_full_name $pin]]} {
+      lappend lbuf_read $pin
+    }
+  }
+  if {[llength $lbuf_read] > 0} {
+    puts "STAGE lbuf_read"
+    report_checks -path_delay max -to $lbuf_read -fields {fanout} -digits 1
+  }
 }
