@@ -150,8 +150,9 @@ def t_regs(tb):
     tb.write(ING_ABORT, 1)
     tb.read(ING_ABORT, 0)
     tb.read(LEN_ERR[0], 0)
+    # SHORTEN stays within 16Z, which is 64 at Z = 4
     for e in range(16):
-        word = mcs_word(int(e & 1), e % 8, 8 * e, bool(e & 2), 1 + e % 8)
+        word = mcs_word(int(e & 1), e % 8, 8 * (e % (2 * tb.z + 1)), bool(e & 2), 1 + e % 8)
         tb.write(MCS_SHADOW + 4 * e, word)
         tb.read(MCS_SHADOW + 4 * e, word)
         tb.shadow[0][e] = word
@@ -226,9 +227,9 @@ def t_regs(tb):
     tb.write(ct_addr(0, 2, 36), 2, err=1)
     tb.write(ct_addr(0, 2, 39), 2, err=1)
     tb.write(ct_addr(0, 0, 37), 2, err=1)
-    tb.write(ct_addr(0, 3, 38), 5)
-    tb.write(ct_addr(0, 3, 39), 6)
-    tb.read(ct_addr(0, 3, 38), 5)
+    tb.write(ct_addr(0, 3, 38), 5 % tb.z)
+    tb.write(ct_addr(0, 3, 39), 6 % tb.z)
+    tb.read(ct_addr(0, 3, 38), 5 % tb.z)
     tb.read(ct_addr(0, 2, 36), NO_BLOCK)
     tb.read(ct_addr(0, 0, 36), 2)
 
