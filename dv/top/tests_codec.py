@@ -1286,7 +1286,8 @@ LANE_KINDS = ("awgn", "awgn", "clean", "random", "saturated", "zero")
 
 def lane_codes(tb):
     """The sixteen codes of the lane cases, refused unless they reach every
-    lane choice (and every shift and rotation step of every column at Z = 16)."""
+    lane choice (and at Z = 16 every shift and rotation step of every column
+    and every rotation step of every lane)."""
     spec = importlib.util.spec_from_file_location("gen_lanes", LANE_CASES / "gen_lanes.py")
     gen_lanes = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(gen_lanes)
@@ -1294,8 +1295,9 @@ def lane_codes(tb):
     cover = gen_lanes.coverage(loaded)
     full = ["lane_choices"]
     if tb.z <= gen_lanes.FULL_Z:
-        full += ["column_shifts", "rotation_steps"]
-    for name in ("lane_choices", "column_shifts", "rotation_steps", "last_records"):
+        full += ["column_shifts", "rotation_steps", "lane_rotations"]
+    for name in ("lane_choices", "column_shifts", "rotation_steps", "lane_rotations",
+                 "last_records"):
         seen, every = cover[name]
         if name in full and seen != every:
             raise ValueError(f"lane codes reach {seen} of {every} {name}")

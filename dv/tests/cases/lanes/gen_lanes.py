@@ -45,6 +45,26 @@ def column_steps(shifts, order, z):
     return steps
 
 
+def lane_rotations(shifts, order, z):
+    """Rotation steps of every lane. Each lane has its own rotator, so a step
+    reached in a column is not reached on every lane that can read it."""
+    present = shifts >= 0
+    lane = {}
+    for r in range(shifts.shape[0]):
+        columns = np.flatnonzero(present[r])
+        for k, c in zip(lanes_of(columns), columns):
+            lane[r, int(c)] = k
+    rotations = set()
+    for c in range(COLS):
+        layers = [r for r in order if present[r, c]]
+        if not layers:
+            continue
+        rotations.add((lane[layers[0], c], int(shifts[layers[0], c])))
+        for before, after in zip(layers[-1:] + layers[:-1], layers):
+            rotations.add((lane[after, c], int(shifts[after, c] - shifts[before, c]) % z))
+    return rotations
+
+
 def last_records(shifts, order, info_cols):
     """Shift of the last layer that reads each information column."""
     records = set()
@@ -59,6 +79,7 @@ def coverage(codes):
     """Lane choices, shifts, rotation steps and last records of a list of codes."""
     z = codes[0].z
     lanes, shifts, steps, records, weights = set(), set(), set(), set(), set()
+    rotations = set()
     for code in codes:
         present = code.shifts >= 0
         for r in range(code.rows):
@@ -67,11 +88,13 @@ def coverage(codes):
             for c in np.flatnonzero(present[r]):
                 shifts.add((int(c), int(code.shifts[r, c])))
         steps |= column_steps(code.shifts, code.order, z)
+        rotations |= lane_rotations(code.shifts, code.order, z)
         records |= last_records(code.shifts, code.order, code.info_cols)
     return {
         "lane_choices": (len(lanes), LANES * CHOICES),
         "column_shifts": (len(shifts), COLS * z),
         "rotation_steps": (len(steps), COLS * z),
+        "lane_rotations": (len(rotations), LANES * z),
         "last_records": (len(records), (COLS - 4) * z),
         "row_weights": weights,
     }
@@ -213,7 +236,8 @@ def choose_shifts(patterns, orders, z, rng, tries=300):
     # Sixteen codes carry too few blocks for every shift at Z = 64
     if z > FULL_Z:
         return tables
-    return repair_shifts(tables, orders, z, rng)
+    tables = repair_shifts(tables, orders, z, rng)
+    return repair_lanes(tables, orders, z, rng)
 
 
 def missing_shifts(tables, orders, z):
@@ -244,6 +268,37 @@ def repair_shifts(tables, orders, z, rng):
                         left = now
                     else:
                         table[r, c] = old
+    return tables
+
+
+def missing_rotations(tables, orders, z):
+    rotations = set()
+    for table, order in zip(tables, orders):
+        rotations |= lane_rotations(table, order, z)
+    return {(lane, step) for lane in range(LANES) for step in range(z)} - rotations
+
+
+def repair_lanes(tables, orders, z, rng):
+    """Blocks on a lane that misses a rotation step are given every value in
+    turn, and a value is kept where fewer lane steps are missed and every
+    column shift and rotation step is still reached."""
+    left = missing_rotations(tables, orders, z)
+    for lane in sorted({lane for lane, _ in left}):
+        for table, order in zip(tables, orders):
+            present = table >= 0
+            for r in range(table.shape[0]):
+                columns = np.flatnonzero(present[r])
+                for k, c in zip(lanes_of(columns), columns):
+                    if k != lane or not any(k == lane for k, _ in left):
+                        continue
+                    for value in rng.permutation(z):
+                        old = table[r, c]
+                        table[r, c] = int(value)
+                        now = missing_rotations(tables, orders, z)
+                        if len(now) < len(left) and not missing_shifts(tables, orders, z)[0]:
+                            left = now
+                        else:
+                            table[r, c] = old
     return tables
 
 
