@@ -365,13 +365,15 @@ lane_cover          Sixteen codes from ``dv/tests/cases/lanes`` in both banks,
                     one per MCS entry, with 4 to 10 rows, offsets 0 to 3, rows
                     of 1, 2 and 32 blocks and MAX_ITER 1 to 8. Together they
                     place a block on each of the nine columns every lane can
-                    read, and at Z = 16 every shift in every column and
-                    every difference between the shifts of two layers that
-                    read a column in turn. The test refuses codes that miss
-                    one. Clean, AWGN, random, saturated and all-zero frames
-                    of random entries at full load, early termination on and
-                    then off, so that the slots of a core hold different
-                    codes and clean frames reach the APP limits.
+                    read, and at Z = 16 every shift in every column, every
+                    difference between the shifts of two layers that read a
+                    column in turn, and every such difference on every lane
+                    (each lane rotates on its own). The test refuses codes
+                    that miss one. Clean, AWGN, random, saturated and
+                    all-zero frames of random entries at full load, early
+                    termination on and then off, so that the slots of a core
+                    hold different codes and clean frames reach the APP
+                    limits.
 ==================  ===========================================================
 
 We ran ``lane_cover`` at Z = 16 on both builds with ``toptb-run``, on the core
@@ -379,6 +381,46 @@ before and after its datapath was split into column, lane and check-node
 modules. It passed each time with 256 frames a stream, and the ``turnover:``
 lines were the same before and after. It runs in ``make toptb-test`` on both
 Z = 16 builds.
+
+We then planted six faults one at a time in the lane reads of ``btn_core`` on
+a copy of the tree, each on a lane and column that no shipped code uses, and
+ran ``lane_cover`` and ``rates`` against each on ``trx_z16`` and ``rx2_z16``
+with ``toptb-run``. The rotation faults of lane 17 also ran with ``w3`` and
+``two_offsets``, whose weight-3 and family b codes place blocks on that lane.
+Both builds gave the same results, and a test that fails has caught the
+fault. "Before" is ``lane_cover`` with the codes that missed four lane
+rotations, "now" with the repaired codes.
+
+==========================================  ======  ======  ==================
+Fault                                       Before  Now     Other tests
+==========================================  ======  ======  ==================
+Lane 0 reads column 7, not 8                fails   fails   ``rates`` passes
+Lane 31 reads column 32, not 31             fails   fails   ``rates`` passes
+Lane 12 rotates column 14 by 3, not 2       passes  passes  ``rates`` passes
+Lane 12 rotates column 14 by 11, not 10     fails   fails   ``rates`` passes
+Lane 17 rotates any column by 14, not 15    passes  fails   ``rates`` passes,
+                                                            ``w3`` and
+                                                            ``two_offsets``
+                                                            fail
+Lane 17 rotates any column by 2, not 1      fails   fails   ``rates`` and
+                                                            ``w3`` fail,
+                                                            ``two_offsets``
+                                                            passes
+==========================================  ======  ======  ==================
+
+The lane codes reached 508 of the 512 pairs of lane and rotation step at
+Z = 16, and the first lane 17 fault sat on one of the four they missed. The
+generator now repairs those pairs too, which changed four shifts of code 0,
+and the test refuses codes that miss one. The repaired test passes on the
+unchanged design on both builds.
+
+The third fault is still missed, because no lane code rotates column 14 by 2
+on lane 12. The codes reach 2,264 of the 4,608 combinations of lane, column
+choice and rotation step. Their 2,465 blocks give at most 3,099 such
+combinations, so sixteen codes cannot reach them all, and a fault in the
+rotation that one lane applies to one of its nine columns is caught only
+where a code places that step. At Z = 64, where ``lane_cover`` does not run,
+the codes reach 1,614 of the 2,048 lane rotations.
 
 Cover points
 ------------
