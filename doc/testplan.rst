@@ -494,6 +494,30 @@ count.
 ``TOPTB_INIT=0`` starts the design from zero instead of random state. It is
 meant for separating a reset fault from a later one and is never used in CI.
 
+Runs at Z = 4
+~~~~~~~~~~~~~
+
+No list runs at Z = 4. We built ``trx_z4`` and ``rx2_z4`` with eight cores
+through ``toptb-run`` and ran every test of the Z = 16 lists and of the
+scheduling lists on them, except ``lane_cover``, whose codes exist at Z = 16
+and 64 only. Two tests expected the wrong thing at Z = 4 and were changed:
+
+- ``regs`` wrote MCS entries with SHORTEN of 72 to 120 and CT_DATA shifts of
+  5 and 6 as legal values. At Z = 4 they are above 16Z and Z, so the register
+  block refused them with PSLVERR, as the interface requires. The test now
+  keeps both in range at Z = 4 and writes the same values as before at
+  Z = 16 and 64.
+- ``turn_burst`` parked every core while frames of its last round could still
+  wait in the buffer, so the 16th frame of the fill found no free slot. It
+  now waits for an empty buffer first.
+
+After that, 122 of the 123 runs pass. ``park_all`` fails on RX2: after one of
+its unparks, stream 0 delivers no frame in the 300 cycles that the test
+allows. About a quarter of its Z = 4 frames run to the cap of 8 iterations,
+which takes 320 cycles at rate 3/4, and frames of a stream leave in order, so
+a stream whose oldest frame runs to the cap can deliver nothing in that time.
+We have not confirmed that this is what happened, and the test is unchanged.
+
 Register map
 ~~~~~~~~~~~~
 
@@ -757,8 +781,9 @@ turn_burst             Rate 9/10 shortened by 16Z, one frame every three
                        iterations, then six rounds of 40 to 44 frames whose
                        MAX_ITER falls from 8 to 1 as they arrive, so that
                        the frames of every slot and stage stop within one
-                       16-cycle window, then every core parked while 16
-                       frames fill the buffer and unparked at once.
+                       16-cycle window. Once the buffer is empty, every
+                       core is parked while 16 frames fill it and unparked
+                       at once.
 park_staged            Frames of random LLRs at rate 3/4 (early termination
                        and governor off, about 330 cycles each). Once
                        5 x NUM_CORES frames are sent, one for every slot and

@@ -820,6 +820,8 @@ def t_turn_burst(tb, rounds=6):
                 tb.wait_out(s, 40000)
 
     tb.note("every core unparked at once with the buffer full")
+    # The last round may still have frames in the buffer, which would leave no slot for the 16th
+    tb.poll(LBUF_OCC, 0, 0x1F1F, 4000)
     every = all_cores(tb)
     tb.write(CORE_PARK, every)
     tb.poll(CORE_STS, every, 0xFF, 4000)
