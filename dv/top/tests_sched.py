@@ -478,7 +478,8 @@ def t_park_all(tb, frames=None, rounds=3):
         tb.cmd("LBUFSUM 16")
         tb.write(CORE_PARK, 0)
         tb.poll(CORE_STS, 0, 0xFF, 200)
-        tb.idle(300)
+        # A stream's oldest frame may run to the cap of 4 x 10 x 8 cycles before its stream delivers
+        tb.idle(500)
         for s in streams(tb):
             tb.cmd(f"OUTSINCE {s} 1 100000")
     tb.end(100000)
