@@ -365,13 +365,15 @@ lane_cover          Sixteen codes from ``dv/tests/cases/lanes`` in both banks,
                     one per MCS entry, with 4 to 10 rows, offsets 0 to 3, rows
                     of 1, 2 and 32 blocks and MAX_ITER 1 to 8. Together they
                     place a block on each of the nine columns every lane can
-                    read, and at Z = 16 every shift in every column and
-                    every difference between the shifts of two layers that
-                    read a column in turn. The test refuses codes that miss
-                    one. Clean, AWGN, random, saturated and all-zero frames
-                    of random entries at full load, early termination on and
-                    then off, so that the slots of a core hold different
-                    codes and clean frames reach the APP limits.
+                    read, and at Z = 16 every shift in every column, every
+                    difference between the shifts of two layers that read a
+                    column in turn, and every such difference on every lane
+                    (each lane rotates on its own). The test refuses codes
+                    that miss one. Clean, AWGN, random, saturated and
+                    all-zero frames of random entries at full load, early
+                    termination on and then off, so that the slots of a core
+                    hold different codes and clean frames reach the APP
+                    limits.
 ==================  ===========================================================
 
 We ran ``lane_cover`` at Z = 16 on both builds with ``toptb-run``, on the core
@@ -379,6 +381,46 @@ before and after its datapath was split into column, lane and check-node
 modules. It passed each time with 256 frames a stream, and the ``turnover:``
 lines were the same before and after. It runs in ``make toptb-test`` on both
 Z = 16 builds.
+
+We then planted six faults one at a time in the lane reads of ``btn_core`` on
+a copy of the tree, each on a lane and column that no shipped code uses, and
+ran ``lane_cover`` and ``rates`` against each on ``trx_z16`` and ``rx2_z16``
+with ``toptb-run``. The rotation faults of lane 17 also ran with ``w3`` and
+``two_offsets``, whose weight-3 and family b codes place blocks on that lane.
+Both builds gave the same results, and a test that fails has caught the
+fault. "Before" is ``lane_cover`` with the codes that missed four lane
+rotations, "now" with the repaired codes.
+
+==========================================  ======  ======  ==================
+Fault                                       Before  Now     Other tests
+==========================================  ======  ======  ==================
+Lane 0 reads column 7, not 8                fails   fails   ``rates`` passes
+Lane 31 reads column 32, not 31             fails   fails   ``rates`` passes
+Lane 12 rotates column 14 by 3, not 2       passes  passes  ``rates`` passes
+Lane 12 rotates column 14 by 11, not 10     fails   fails   ``rates`` passes
+Lane 17 rotates any column by 14, not 15    passes  fails   ``rates`` passes,
+                                                            ``w3`` and
+                                                            ``two_offsets``
+                                                            fail
+Lane 17 rotates any column by 2, not 1      fails   fails   ``rates`` and
+                                                            ``w3`` fail,
+                                                            ``two_offsets``
+                                                            passes
+==========================================  ======  ======  ==================
+
+The lane codes reached 508 of the 512 pairs of lane and rotation step at
+Z = 16, and the first lane 17 fault sat on one of the four they missed. The
+generator now repairs those pairs too, which changed four shifts of code 0,
+and the test refuses codes that miss one. The repaired test passes on the
+unchanged design on both builds.
+
+The third fault is still missed, because no lane code rotates column 14 by 2
+on lane 12. The codes reach 2,264 of the 4,608 combinations of lane, column
+choice and rotation step. Their 2,465 blocks give at most 3,099 such
+combinations, so sixteen codes cannot reach them all, and a fault in the
+rotation that one lane applies to one of its nine columns is caught only
+where a code places that step. At Z = 64, where ``lane_cover`` does not run,
+the codes reach 1,614 of the 2,048 lane rotations.
 
 Cover points
 ------------
@@ -451,6 +493,31 @@ count.
 
 ``TOPTB_INIT=0`` starts the design from zero instead of random state. It is
 meant for separating a reset fault from a later one and is never used in CI.
+
+Runs at Z = 4
+~~~~~~~~~~~~~
+
+No list runs at Z = 4. We built ``trx_z4`` and ``rx2_z4`` with eight cores
+through ``toptb-run`` and ran every test of the Z = 16 lists and of the
+scheduling lists on them, except ``lane_cover``, whose codes exist at Z = 16
+and 64 only. Three tests expected the wrong thing at Z = 4 and were changed:
+
+- ``regs`` wrote MCS entries with SHORTEN of 72 to 120 and CT_DATA shifts of
+  5 and 6 as legal values. At Z = 4 they are above 16Z and Z, so the register
+  block refused them with PSLVERR, as the interface requires. The test now
+  keeps both in range at Z = 4 and writes the same values as before at
+  Z = 16 and 64.
+- ``turn_burst`` parked every core while frames of its last round could still
+  wait in the buffer, so the 16th frame of the fill found no free slot. It
+  now waits for an empty buffer first.
+- ``park_all`` allowed 300 cycles after an unpark for every stream to
+  deliver, and on RX2 stream 0 delivered none in that time. About a quarter
+  of its Z = 4 frames run to the cap of 8 iterations, which takes 320 cycles
+  at rate 3/4, and a stream's frames leave in order. The test now allows 500
+  cycles, in which stream 0 delivered 41 frames after that unpark.
+
+With these changes every one of the 123 runs passes, and the three changed
+tests still pass at Z = 16 on both builds.
 
 Register map
 ~~~~~~~~~~~~
@@ -637,7 +704,8 @@ park_all        Full load with random egress backpressure. Three times,
                 every core is parked: once CORE_STS shows all parked, no
                 frame may leave and no port may take a frame for 500
                 cycles, and the buffer holds 16 slots. After unparking,
-                frames of every stream must leave again.
+                frames of every stream must leave again within 500
+                cycles.
 reconfig        Rate 9/10, early termination off, MAX_ITER 8, back to back,
                 egress ready. Entry 0 of every stream switches between
                 family a in bank 0 and family b in bank 1 with a commit
@@ -715,8 +783,9 @@ turn_burst             Rate 9/10 shortened by 16Z, one frame every three
                        iterations, then six rounds of 40 to 44 frames whose
                        MAX_ITER falls from 8 to 1 as they arrive, so that
                        the frames of every slot and stage stop within one
-                       16-cycle window, then every core parked while 16
-                       frames fill the buffer and unparked at once.
+                       16-cycle window. Once the buffer is empty, every
+                       core is parked while 16 frames fill it and unparked
+                       at once.
 park_staged            Frames of random LLRs at rate 3/4 (early termination
                        and governor off, about 330 cycles each). Once
                        5 x NUM_CORES frames are sent, one for every slot and

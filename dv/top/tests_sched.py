@@ -478,7 +478,8 @@ def t_park_all(tb, frames=None, rounds=3):
         tb.cmd("LBUFSUM 16")
         tb.write(CORE_PARK, 0)
         tb.poll(CORE_STS, 0, 0xFF, 200)
-        tb.idle(300)
+        # A stream's oldest frame may run to the cap of 4 x 10 x 8 cycles before its stream delivers
+        tb.idle(500)
         for s in streams(tb):
             tb.cmd(f"OUTSINCE {s} 1 100000")
     tb.end(100000)
@@ -820,6 +821,8 @@ def t_turn_burst(tb, rounds=6):
                 tb.wait_out(s, 40000)
 
     tb.note("every core unparked at once with the buffer full")
+    # The last round may still have frames in the buffer, which would leave no slot for the 16th
+    tb.poll(LBUF_OCC, 0, 0x1F1F, 4000)
     every = all_cores(tb)
     tb.write(CORE_PARK, every)
     tb.poll(CORE_STS, every, 0xFF, 4000)
