@@ -76,76 +76,75 @@ module btn_core
   assign p0_slot   = SLOT_W'(p0_phase);
 
   // SLOT STATE
-  slot_state_e  [   SLOTS-1:0]                          state_r;
-  slot_state_e  [   SLOTS-1:0]                          state_nxt;
-  core_frame_t  [   SLOTS-1:0]                          frame_r;
-  row_t         [   SLOTS-1:0][MAX_ROWS-1:0]            rows_r;
-  logic         [   SLOTS-1:0][ LAYER_W-1:0]            layer_r;  // next layer at P0
-  logic         [   SLOTS-1:0][ LAYER_W-1:0]            layer_nxt;
-  logic         [   SLOTS-1:0][ LAYER_W-1:0]            row_r;  // its row
-  logic         [   SLOTS-1:0][ LAYER_W-1:0]            row_nxt;
-  logic         [   SLOTS-1:0]                          first_r;  // P0 in the first iteration
-  logic         [   SLOTS-1:0]                          first_nxt;
-  logic         [   SLOTS-1:0][  ITER_W-1:0]            iter_r;  // iterations finished
-  logic         [   SLOTS-1:0][  ITER_W-1:0]            iter_nxt;
-  logic         [   SLOTS-1:0]                          fail_r;  // current iteration not clean
-  logic         [   SLOTS-1:0]                          fail_nxt;
-  logic         [   SLOTS-1:0]                          clean_r;
-  logic         [   SLOTS-1:0]                          clean_nxt;
-  logic         [   SLOTS-1:0]                          cut_r;
-  logic         [   SLOTS-1:0]                          cut_nxt;
+  slot_state_e  [   SLOTS-1:0]                         state_r;
+  slot_state_e  [   SLOTS-1:0]                         state_nxt;
+  core_frame_t  [   SLOTS-1:0]                         frame_r;
+  logic         [   SLOTS-1:0][LAYER_W-1:0]            layer_r;  // next layer at P0
+  logic         [   SLOTS-1:0][LAYER_W-1:0]            layer_nxt;
+  logic         [   SLOTS-1:0][LAYER_W-1:0]            row_r;  // its row
+  logic         [   SLOTS-1:0][LAYER_W-1:0]            row_nxt;
+  logic         [   SLOTS-1:0]                         first_r;  // P0 in the first iteration
+  logic         [   SLOTS-1:0]                         first_nxt;
+  logic         [   SLOTS-1:0][ ITER_W-1:0]            iter_r;  // iterations finished
+  logic         [   SLOTS-1:0][ ITER_W-1:0]            iter_nxt;
+  logic         [   SLOTS-1:0]                         fail_r;  // current iteration not clean
+  logic         [   SLOTS-1:0]                         fail_nxt;
+  logic         [   SLOTS-1:0]                         clean_r;
+  logic         [   SLOTS-1:0]                         clean_nxt;
+  logic         [   SLOTS-1:0]                         cut_r;
+  logic         [   SLOTS-1:0]                         cut_nxt;
 
   // PIPELINE REGISTERS
-  logic                                                 p1_valid_r;
-  logic         [  SLOT_W-1:0]                          p1_slot_r;
-  logic         [ LAYER_W-1:0]                          p1_layer_r;
-  logic                                                 p1_first_r;
-  logic                                                 p1_last_r;
-  lane_select_t                                         p1_select_r;
-  logic         [   LANES-1:0]                          p1_lanes_r;
-  logic         [   LANES-1:0][      ZW-1:0]            p1_rotate_r;
-  col_mask_t                                            p1_cols_r;
-  col_shift_t                                           p1_shift_r;
+  logic                                                p1_valid_r;
+  logic         [  SLOT_W-1:0]                         p1_slot_r;
+  logic         [ LAYER_W-1:0]                         p1_layer_r;
+  logic                                                p1_first_r;
+  logic                                                p1_last_r;
+  lane_select_t                                        p1_select_r;
+  logic         [   LANES-1:0]                         p1_lanes_r;
+  logic         [   LANES-1:0][     ZW-1:0]            p1_rotate_r;
+  col_mask_t                                           p1_cols_r;
+  col_shift_t                                          p1_shift_r;
 
-  logic                                                 p2_valid_r;
-  logic         [  SLOT_W-1:0]                          p2_slot_r;
-  logic         [ LAYER_W-1:0]                          p2_layer_r;
-  logic                                                 p2_last_r;
-  lane_select_t                                         p2_select_r;
-  logic         [   LANES-1:0]                          p2_lanes_r;
-  col_mask_t                                            p2_cols_r;
-  col_shift_t                                           p2_shift_r;
-  logic         [       Z-1:0]                          p2_fail_r;
+  logic                                                p2_valid_r;
+  logic         [  SLOT_W-1:0]                         p2_slot_r;
+  logic         [ LAYER_W-1:0]                         p2_layer_r;
+  logic                                                p2_last_r;
+  lane_select_t                                        p2_select_r;
+  logic         [   LANES-1:0]                         p2_lanes_r;
+  col_mask_t                                           p2_cols_r;
+  col_shift_t                                          p2_shift_r;
+  logic         [       Z-1:0]                         p2_fail_r;
 
-  logic                                                 p3_valid_r;
-  logic         [  SLOT_W-1:0]                          p3_slot_r;
-  logic         [ LAYER_W-1:0]                          p3_layer_r;
-  logic                                                 p3_last_r;
-  lane_select_t                                         p3_select_r;
-  logic         [   LANES-1:0]                          p3_lanes_r;
-  col_mask_t                                            p3_cols_r;
-  col_shift_t                                           p3_shift_r;
-  logic                                                 p3_fail_r;
+  logic                                                p3_valid_r;
+  logic         [  SLOT_W-1:0]                         p3_slot_r;
+  logic         [ LAYER_W-1:0]                         p3_layer_r;
+  logic                                                p3_last_r;
+  lane_select_t                                        p3_select_r;
+  logic         [   LANES-1:0]                         p3_lanes_r;
+  col_mask_t                                           p3_cols_r;
+  col_shift_t                                          p3_shift_r;
+  logic                                                p3_fail_r;
 
-  logic                                                 p4_valid_r;
-  logic         [  SLOT_W-1:0]                          p4_slot_r;
-  logic                                                 p4_last_r;
-  lane_select_t                                         p4_select_r;
-  logic         [   LANES-1:0]                          p4_lanes_r;
-  col_mask_t                                            p4_cols_r;
-  col_shift_t                                           p4_shift_r;
-  logic                                                 p4_fail_r;
-  cnu_msg_t     [       Z-1:0]                          p4_msg_r;
+  logic                                                p4_valid_r;
+  logic         [  SLOT_W-1:0]                         p4_slot_r;
+  logic                                                p4_last_r;
+  lane_select_t                                        p4_select_r;
+  logic         [   LANES-1:0]                         p4_lanes_r;
+  col_mask_t                                           p4_cols_r;
+  col_shift_t                                          p4_shift_r;
+  logic                                                p4_fail_r;
+  cnu_msg_t     [       Z-1:0]                         p4_msg_r;
 
   // LOAD STAGE
-  logic                                                 stage_empty;
-  logic                                                 stage_full;
-  logic         [NUM_COLS-1:0][       Z-1:0][LLR_W-1:0] stage_llr;
-  row_t         [MAX_ROWS-1:0]                          stage_rows;
-  core_frame_t                                          stage_frame;
-  logic         [  STOP_W-1:0]                          stage_budget;
-  logic                                                 enter;
-  logic         [  SLOT_W-1:0]                          enter_slot;
+  logic                                                stage_empty;
+  logic                                                stage_full;
+  logic         [NUM_COLS-1:0][      Z-1:0][LLR_W-1:0] stage_llr;
+  row_t         [MAX_ROWS-1:0]                         stage_rows;
+  core_frame_t                                         stage_frame;
+  logic         [  STOP_W-1:0]                         stage_budget;
+  logic                                                enter;
+  logic         [  SLOT_W-1:0]                         enter_slot;
 
   btn_core_stage #(
       .Z(Z)
@@ -173,16 +172,45 @@ module btn_core
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (enter && enter_slot == SLOT_W'(slot)) begin
         frame_r[slot] <= stage_frame;
-        rows_r[slot]  <= stage_rows;
       end
     end
+  end
+
+  // CODE ROWS
+  logic       [NUM_COLS-1:0][MAX_ROWS-1:0]         enter_mask;
+  logic       [NUM_COLS-1:0][MAX_ROWS-1:0][ZW-1:0] enter_shift;
+  col_mask_t                                       p0_mask;
+  col_shift_t                                      p0_shift;
+
+  always_comb begin
+    for (int col = 0; col < NUM_COLS; col++) begin
+      for (int row = 0; row < MAX_ROWS; row++) begin
+        enter_mask[col][row]  = stage_rows[row].mask[col];
+        enter_shift[col][row] = stage_rows[row].shift[col][ZW-1:0];
+      end
+    end
+  end
+
+  for (genvar col = 0; col < NUM_COLS; col++) begin : g_code
+    btn_core_code #(
+        .Z    (Z),
+        .SLOTS(SLOTS)
+    ) u_code (
+        .i_clk        (i_clk),
+        .i_enter_en   (enter),
+        .i_enter_slot (enter_slot),
+        .i_enter_mask (enter_mask[col]),
+        .i_enter_shift(enter_shift[col]),
+        .i_read_slot  (p0_slot),
+        .i_read_row   (row_r[p0_slot]),
+        .o_mask       (p0_mask[col]),
+        .o_shift      (p0_shift[col])
+    );
   end
 
   // P0: ROW, LANE MAP AND ROTATION
   logic                             p0_go;
   logic                             p0_last;
-  row_t                             p0_row;
-  col_shift_t                       p0_shift;
   col_shift_t                       p0_stored_record;
   col_shift_t                       p0_record;
   lane_select_t                     p0_select;
@@ -192,10 +220,7 @@ module btn_core
   always_comb begin
     p0_go   = p0_exists && state_r[p0_slot] == SLOT_RUN;
     p0_last = layer_r[p0_slot] == LAYER_W'(frame_r[p0_slot].rows - 1'b1);
-    p0_row  = rows_r[p0_slot][row_r[p0_slot]];
     for (int col = 0; col < NUM_COLS; col++) begin
-      p0_shift[col]  = p0_row.shift[col][ZW-1:0];
-
       // P4 of the same slot writes this record in this cycle
       p0_record[col] = (p4_valid_r && p4_cols_r[col]) ? p4_shift_r[col] : p0_stored_record[col];
     end
@@ -204,7 +229,7 @@ module btn_core
   btn_core_map #(
       .Z(Z)
   ) u_map (
-      .i_mask  (p0_row.mask),
+      .i_mask  (p0_mask),
       .i_shift (p0_shift),
       .i_record(p0_record),
       .o_select(p0_select),
@@ -229,7 +254,7 @@ module btn_core
       p1_select_r <= p0_select;
       p1_lanes_r  <= p0_lanes;
       p1_rotate_r <= p0_rotate;
-      p1_cols_r   <= p0_row.mask;
+      p1_cols_r   <= p0_mask;
       p1_shift_r  <= p0_shift;
     end
   end

@@ -27,7 +27,7 @@ params.btn_enc = -G Z=$(PNR_Z)
 # control modules as black boxes. btn_cnu is past 40,000 cells at Z = 16, so it is split the same way
 # into btn_cnu_check and btn_cnu_own. btn_core is the whole core, for
 # pnr-core.
-datapath = btn_core_col btn_core_channel btn_core_read btn_core_lane btn_cnu
+datapath = btn_core_code btn_core_col btn_core_channel btn_core_read btn_core_lane btn_cnu
 core_parts = btn_core btn_core_own $(datapath) btn_cnu_check btn_cnu_own btn_core_stage \
   btn_core_turn btn_core_unload btn_core_map
 
@@ -39,6 +39,7 @@ design.btn_cnu_own = btn_cnu
 blackbox.btn_cnu_own = btn_cnu_check
 params.btn_cnu_own = -G Z=$(PNR_Z)
 params.btn_core_col = -G Z=$(PNR_Z) -G SLOTS=4
+params.btn_core_code = -G Z=$(PNR_Z) -G SLOTS=4
 params.btn_core_channel = -G Z=$(PNR_Z) -G SLOTS=4
 params.btn_core_turn = -G SLOTS=4
 $(foreach part,btn_core_read btn_core_lane btn_cnu btn_core_stage btn_core_unload btn_core_map, \

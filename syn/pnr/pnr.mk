@@ -13,7 +13,7 @@ PNR_JOBS ?= 4
 PNR_RUNS ?= btn_gov btn_csr btn_stat btn_rob btn_ctab btn_enc btn_disp btn_disp-rx2 \
   btn_ing btn_ing-rx2 btn_lbuf btn_lbuf-rx2 btn_csr-rx2 btn_stat-rx2 btn_rob-rx2 \
   btn_core_col btn_core_channel btn_core_read btn_core_lane btn_cnu_check btn_cnu_own \
-  btn_core_stage btn_core_turn btn_core_unload btn_core_map
+  btn_core_stage btn_core_turn btn_core_unload btn_core_map btn_core_code btn_core_own
 PNR_FLOW = env TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile NUM_CORES=$(PNR_JOBS) \
   DESIGN_CONFIG=$(PNR_CONFIG)/config.mk
 PNR_CORE = $(PNR_FLOW) WORK_HOME=$(PNR_DIR)/core PNR_UNIT=btn_core
