@@ -344,6 +344,7 @@ module btn_core
         .SLOTS(SLOTS)
     ) u_channel (
         .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
         .i_enter_en    (enter),
         .i_enter_slot  (enter_slot),
         .i_enter_hard  (enter_hard[col]),
@@ -794,6 +795,9 @@ module btn_core
   // swap timing
   a_stop_squashes_issue :
   assert property (stop_r |-> p1_valid_r && p1_slot_r == stop_slot_r && !p1_live);
+
+  a_move_not_entering :
+  assert property (move |-> !($past(enter) && $past(enter_slot) == move_slot));
 
   a_move_after_writeback :
   assert property (move |-> !(p4_valid_r && p4_slot_r == move_slot)

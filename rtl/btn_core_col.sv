@@ -14,7 +14,7 @@ module btn_core_col
     // FRAME ENTRY FROM THE LOAD STAGE
     input logic                         i_enter_en,
     input logic [SLOT_W-1:0]            i_enter_slot,
-    input logic [     Z-1:0][LLR_W-1:0] i_enter_llr,
+    input logic [     Z-1:0][LLR_W-1:0] i_enter_llr,   // one cycle after i_enter_en
 
     // ROTATION RECORD AT P0
     input  logic [SLOT_W-1:0] i_record_slot,
@@ -34,7 +34,7 @@ module btn_core_col
 
     // RESULT OF A STOPPED SLOT
     input  logic [SLOT_W-1:0] i_move_slot,
-    output logic [     Z-1:0] o_move_hard,
+    output logic [     Z-1:0] o_move_hard,   // one cycle after i_move_slot
     output logic [    ZW-1:0] o_move_record
 );
 
@@ -43,6 +43,38 @@ module btn_core_col
   /* verilator no_inline_module */
 
   typedef logic [Z-1:0][APP_W-1:0] app_col_t;
+
+  // DECISION COPIES
+  // Every column registers the entry and move decisions itself, so each
+  // decision net of the core drives one flop here and not the whole column.
+  // The entry is written one cycle after the decision, and the moved slot is
+  // read one cycle after it. The copies are kept, because a flat run would
+  // merge them back into one net.
+  logic              enter_en_r;
+  logic [SLOT_W-1:0] enter_slot_r;
+  logic [SLOT_W-1:0] move_slot_r;
+  logic [ SLOTS-1:0] entering;
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enter_en_r <= 1'b0;
+    end else begin
+      enter_en_r <= i_enter_en;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    enter_slot_r <= i_enter_slot;
+    move_slot_r  <= i_move_slot;
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      entering[slot] = enter_en_r && enter_slot_r == SLOT_W'(slot);
+    end
+  end
 
   // STORAGE
   app_col_t [SLOTS-1:0]         app_r;
@@ -73,7 +105,7 @@ module btn_core_col
   // REGISTER UPDATE
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     always_ff @(posedge i_clk) begin
-      if (i_enter_en && i_enter_slot == SLOT_W'(slot)) begin
+      if (entering[slot]) begin
         app_r[slot]    <= enter_app;
         record_r[slot] <= '0;
       end else if (i_write_en && i_write_slot == SLOT_W'(slot) && i_write_col) begin
@@ -95,16 +127,17 @@ module btn_core_col
     end
   end
 
-  assign o_record      = record_r[i_record_slot];
+  // A P0 in the cycle after the entry decision reads the cleared record
+  // before it is written.
+  assign o_record      = entering[i_record_slot] ? '0 : record_r[i_record_slot];
   assign o_read_app    = app_r[i_read_slot];
-  assign o_move_hard   = app_hard[i_move_slot];
-  assign o_move_record = record_r[i_move_slot];
+  assign o_move_hard   = app_hard[move_slot_r];
+  assign o_move_record = record_r[move_slot_r];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_enter_not_written_back :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_enter_en && i_write_en) |-> i_enter_slot != i_write_slot);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write_en |-> !entering[i_write_slot]);
 
   a_return_matches_col :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

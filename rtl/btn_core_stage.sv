@@ -102,6 +102,10 @@ module btn_core_stage
   a_take_full :
   assert property (i_take |-> full_r);
 
+  // the slot columns copy the LLRs in the cycle after the take
+  a_take_holds :
+  assert property (i_take |-> !i_load_valid);
+
   a_full_busy :
   assert property (full_r |-> busy_r);
 `endif

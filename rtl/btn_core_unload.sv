@@ -12,9 +12,9 @@ module btn_core_unload
     // MOVE FROM A STOPPED SLOT
     output logic                                 o_free,
     input  logic                                 i_move,
-    input  logic         [INFO_COLS-1:0][ Z-1:0] i_move_hard,
-    input  logic         [INFO_COLS-1:0][ZW-1:0] i_move_record,
-    input  logic         [INFO_COLS-1:0][ Z-1:0] i_move_channel,
+    input  logic         [INFO_COLS-1:0][ Z-1:0] i_move_hard,     // one cycle after i_move
+    input  logic         [INFO_COLS-1:0][ZW-1:0] i_move_record,   // one cycle after i_move
+    input  logic         [INFO_COLS-1:0][ Z-1:0] i_move_channel,  // one cycle after i_move
     input  logic         [   ROWS_W-1:0]         i_move_rows,
     input  logic         [SHORTEN_W-1:0]         i_move_shorten,
     input  logic                                 i_move_punct,
@@ -61,8 +61,11 @@ module btn_core_unload
 
   // RESULT STAGE
   // The stage is free again after its last read, so a move can land while
-  // the count and output registers still carry the earlier frame.
+  // the count and output registers still carry the earlier frame. The
+  // columns give their bits one cycle after the move, which is still ahead
+  // of the first beat read.
   logic                                 valid_r;
+  logic                                 move_r;
   logic                                 started_r;
   logic         [INFO_COLS-1:0][ Z-1:0] hard_r;
   logic         [INFO_COLS-1:0][ZW-1:0] record_r;
@@ -80,6 +83,14 @@ module btn_core_unload
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      move_r <= 1'b0;
+    end else begin
+      move_r <= i_move;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       valid_r   <= 1'b0;
       started_r <= 1'b0;
     end else if (i_move) begin
@@ -92,10 +103,15 @@ module btn_core_unload
   end
 
   always_ff @(posedge i_clk) begin
+    if (move_r) begin
+      hard_r    <= i_move_hard;
+      record_r  <= i_move_record;
+      channel_r <= i_move_channel;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (i_move) begin
-      hard_r          <= i_move_hard;
-      record_r        <= i_move_record;
-      channel_r       <= i_move_channel;
       rows_r          <= i_move_rows;
       shorten_r       <= i_move_shorten;
       result_punct_r  <= i_move_punct;
@@ -277,6 +293,9 @@ module btn_core_unload
 
   a_move_free :
   assert property (i_move |-> o_free);
+
+  a_bits_before_read :
+  assert property (move_r |-> !reading_r);
 
   a_read_valid :
   assert property (reading_r |-> valid_r && started_r);
