@@ -105,8 +105,8 @@ First review
      - Medium
      - The bound uses the frame's own max_iter, from load end to done.
      - Core assertion on 4M x max_iter + 8 cycles per slot and the
-       core unit testbench's bound check with the limit moving. The formal
-       proof is not yet run.
+       core unit testbench's bound check with the limit moving, and the
+       ``core`` proof of ``make formal``.
    * - 11
      - 64 ROB entries are fewer than the frames dispatched behind a cap-8
        frame at rate 3/4.
