@@ -33,6 +33,18 @@ Each distinct module is mapped once and read once by OpenSTA:
 - From the linked core OpenSTA writes a Liberty model of the core's ports
   (``write_timing_model``) for the tops.
 
+Yosys does not see the loads inside a black box, so a net of the core's own
+logic that reaches every column module gets no buffer tree in the core run.
+The decisions of the slot turnover (``enter``, ``enter_slot`` and
+``move_slot``) therefore go into a register at the input of every column and
+channel module, and each of these nets drives one flop per module. The
+copies carry ``keep``, so that a flat run does not merge them back into one
+net. The entry is written into the slot one cycle after the decision, from
+the load stage that still holds the frame, and the moved slot is read into
+the result stage one cycle after the move, before the first beat of its
+unload. Slot states, the slot turn, the completion bound and the unload
+timing at the core's ports are unchanged.
+
 The tops are built the same way. ``btn_trx`` and ``btn_rx2`` are
 synthesized with ``btn_top`` flattened into them and with ``btn_core`` and
 every unit as black boxes, which leaves the glue of ``btn_top`` (the load
@@ -216,12 +228,12 @@ loaded machine.
      - Timing run
      - Make target
    * - ``btn_core`` at Z = 64, four slots
-     - -606.5 ps
-     - 2,445,807
+     - 425.8 ps
+     - 2,444,093
      - 24
-     - 339,437.1 um\ :sup:`2`
-     - 3 min 26 s, 1.0 GB (own logic)
-     - 12 min 18 s, 7.9 GB, stopped once the model was written
+     - 339,441.3 um\ :sup:`2`
+     - 9 min 2 s, 1.0 GB (own logic)
+     - 14 min 11 s, 8.3 GB, of which 7 min 45 s waiting for free memory
      - ``make synth``
    * - ``btn_trx`` at Z = 64
      - -107.1 ps
@@ -240,7 +252,7 @@ loaded machine.
      - stopped in the per-unit reports after 2 min 45 s at 2.3 GB
      - ``make synth``
 
-The core is one netlist of its own logic (138,576 cells) and seven module
+The core is one netlist of its own logic (138,782 cells) and seven module
 variants, each mapped once:
 
 .. list-table::
@@ -254,52 +266,53 @@ variants, each mapped once:
      - Synthesis
    * - ``btn_core_col``
      - 40
-     - 17,748
-     - 2,402.4
-     - 1,218.2 ps
-     - 41 s
+     - 17,733
+     - 2,404.0
+     - 1,201.7 ps
+     - 39 s
    * - ``btn_core_channel``
      - 36
-     - 1,686
-     - 236.5
-     - 1,340.5 ps
-     - 14 s
+     - 1,692
+     - 238.4
+     - 1,733.8 ps
+     - 16 s
    * - ``btn_core_read``
      - 32
      - 12,895
      - 1,482.3
      - 1,142.2 ps
-     - 21 s
+     - 54 s
    * - ``btn_core_lane``
      - 32
      - 25,903
      - 3,048.6
      - 673.1 ps
-     - 1 min 25 s
+     - 2 min 17 s
    * - ``btn_cnu_check``
      - 64
      - 3,396
      - 350.4
      - 1,221.9 ps
-     - 19 s
+     - 23 s
    * - ``btn_core_map``
      - 1
      - 5,453
      - 581.3
      - 567.5 ps
-     - 32 s
+     - 1 min 15 s
    * - ``btn_core_unload``
      - 1
-     - 72,282
-     - 8,887.7
-     - 943.8 ps
-     - 1 min 27 s
+     - 70,952
+     - 8,760.7
+     - 975.8 ps
+     - 2 min 11 s
 
 Each module run took at most 0.6 GB, and its timing run alone at most
-0.4 GB. With the area script the whole core now maps in under 11 minutes
-of synthesis, against an APP module that did not finish in ABC before the
-restructure. The timing run of the linked core holds 6.8 GB once the design
-is linked and timed.
+0.4 GB. With the area script the whole core maps in about 17 minutes of
+synthesis on a loaded machine (9 min 2 s of it for the core's own logic),
+against an APP module that did not finish in ABC before the restructure.
+The timing run of the linked core holds 6.8 GB once the design is linked
+and timed, and reached 8.3 GB.
 
 The top is linked from 21,079 cells of glue, the unit netlists and eight
 core models. Its worst path runs from ``o_lbuf_free_slot[3]`` of the
@@ -315,28 +328,29 @@ clock with 3.1 ps, because a ``NOR2x1`` drives the 40 tiles there
 once the worst slack was written, and those reports have since been
 dropped from ``syn/top/report.tcl``.
 
-The timing run of the core was stopped once the worst slack and the port
-model were written, to leave memory for the top runs. The stage figures
-below come from an earlier timing run on the same netlists, which reached
-8.3 GB and was stopped in the per-module reports.
+The core meets the clock with 425.8 ps, and every report of
+``syn/core/report.tcl`` was written. The worst path is in stage P0, from
+``phase_r[0]`` through the P0 slot select (249 loads on one ``BUFx2``,
+438.3 ps), a slot multiplexer of the core's own logic and ``btn_core_map``
+into ``p1_rotate_r``. The ten worst endpoints are all bits of
+``p1_rotate_r`` (425.8 ps to 443.4 ps). The other stages have P1 729.2 ps,
+P2 941.3 ps, P3 2,135.2 ps, P4 1,343.5 ps (lane write-back into ``app_r``),
+P4 control 1,094.5 ps (lane flips into ``state_r``) and the unload
+975.8 ps. The paths into the check-message banks have 1,141.6 ps and those
+out of them 764.2 ps. The rows of the tops above were timed with the core
+model from before this change.
 
-The core misses the clock in two paths, both in the core's own logic and
-both caused by one net that drives every column module:
-
-- Stage P4, -606.5 ps, from ``u_turn.count_r[1]`` to
-  ``g_col[0].u_col/app_r[100]``. The net ``enter_slot[1]`` is driven by one
-  ``BUFx2`` into 313 loads in the 40 column modules (1,319.8 ps), after
-  ``move_slot[1]`` on one ``INVx1`` into 113 loads (397.7 ps).
-- P4 control, -92.1 ps, from ``u_turn.count_r[1]`` to ``state_r[4]``, where
-  ``move_slot[0]`` drives 466 loads from one ``INVx1`` (1,558.2 ps).
-
-Yosys does not see the loads inside the black boxes when it maps the
-core's own logic, so these nets get no buffer tree before placement. The
-fix belongs in the core RTL, for example registered copies of the slot
-selects for each group of columns, and has not been made yet. The other
-stages meet the clock: P0 with 245.3 ps (phase register through
-``btn_core_map`` into ``p1_rotate_r``), P1 with 729.2 ps, P2 with
-941.3 ps, P3 with 2,135.2 ps and the unload with 943.8 ps.
+Before the decision copies, the core missed the clock by 606.5 ps in two
+paths of the same kind. From ``u_turn.count_r[1]`` the net
+``enter_slot[1]`` was driven by one ``BUFx2`` into 313 loads in the 40
+column modules (1,319.8 ps) on its way to ``app_r``, and ``move_slot[0]``
+drove 466 loads from one ``INVx1`` (1,558.2 ps) on its way to ``state_r``
+(-92.1 ps). Yosys did not see these loads inside the black boxes, so the
+nets got no buffer tree. With the copies, each of these nets drives one flop
+in each of the 76 modules, and the wide multiplexers that the slot selects
+steer sit inside the modules behind their own flops, where Yosys buffers
+them. The modules hardly grew: the column module went from 17,748 to
+17,733 cells and the channel module from 1,686 to 1,692.
 
 The unit runs of ``make synth-units`` at Z = 64 use the parameters of the
 top instances. Their figures equal those of the runs on their own below
