@@ -229,7 +229,7 @@ loaded machine.
      - 172, and 24 in each core
      - 2,846,422.1 um\ :sup:`2` with the cores
      - 48 s, 0.2 GB (glue)
-     - 1 min 25 s, 2.2 GB
+     - 1 min 10 s, 2.2 GB
      - ``make synth``
    * - ``btn_rx2`` at Z = 64
      - 760.0 ps
@@ -322,7 +322,7 @@ next to its tiles, and the dispatcher gives it each read one cycle ahead
 the same cycle as before and the load data, the free and every port cycle
 are unchanged. Each read address bit now comes from one ``DFFHQx4`` that
 drives the 40 tiles directly and arrives at 424.1 ps (2,025.9 ps of slack
-in RX2). The worst path of both tops is now the write address from the
+in both tops). The worst path of both tops is now the write address from the
 ingress:
 
 - ``btn_trx``, 369.7 ps: ``o_wr_slot[3]`` of the ingress drives 44 loads
