@@ -356,18 +356,22 @@ is FREE, RUN or DONE.
   (``o_stage_free``), and the stage reads busy from the next cycle until its
   frame enters a slot.
 - A complete staged frame enters a free slot at once, or the slot whose
-  result moves out in that cycle. The entry copies the LLRs, sign-extended,
-  into the slot's APP registers with rotation records of 0, together with the
-  channel signs, rows and settings, in one cycle. It uses the APP register
-  input that the load bus used before, beside the P4 write-back.
+  result moves out in that cycle. The rows and settings are written in the
+  decision cycle. Every column and channel module registers the decision
+  itself and copies the LLRs, sign-extended, into the slot's APP registers
+  with rotation records of 0, and the channel signs, one cycle later, while
+  the stage still holds them (no load beat can come while it is full). A P0
+  of the slot in that cycle reads a record of 0 through a bypass. Each
+  decision net therefore drives one flop per module, not the 40 columns.
 - The stop is registered. A slot enters DONE in the cycle after its last
   layer's P4, and the layer issued speculatively at that P4's P0 reaches P1
   in the same cycle and is dropped there.
 - Done slots queue in stop order. The oldest moves to the result stage as
   soon as the stage is free, which is its first DONE cycle when the stage is
-  already free. The result stage takes the hard decisions of the 36
-  information columns in the shifted domain with their rotation records,
-  their channel signs, the row count, shortening, puncturing and the status.
+  already free. The result stage takes the row count, shortening,
+  puncturing and the status in the cycle of the move, and the hard decisions
+  of the 36 information columns in the shifted domain with their rotation
+  records and channel signs one cycle later, ahead of the first beat read.
 - When a frame is staged, it enters the slot in the cycle of the move, so its
   first P0 is the slot's next owned P0, four cycles after the last P4 of the
   frame before (the slot turn).
