@@ -227,17 +227,17 @@ loaded machine.
      - 369.7 ps
      - 568,193 (8 core models)
      - 172, and 24 in each core
-     - 2,846,422.1 um\ :sup:`2` with the cores
+     - 2,846,455.7 um\ :sup:`2` with the cores
      - 48 s, 0.2 GB (glue)
-     - 1 min 10 s, 2.2 GB
+     - 1 min 2 s, 2.2 GB
      - ``make synth``
    * - ``btn_rx2`` at Z = 64
      - 760.0 ps
      - 553,262 (8 core models)
      - 164, and 24 in each core
-     - 2,844,457.1 um\ :sup:`2` with the cores
+     - 2,844,490.7 um\ :sup:`2` with the cores
      - 51 s, 0.2 GB (glue)
-     - 53 s, 2.1 GB
+     - 1 min 11 s, 2.1 GB
      - ``make synth``
 
 The core is one netlist of its own logic (138,576 cells) and seven module
@@ -304,7 +304,9 @@ is linked and timed.
 The top is linked from 21,079 cells of glue, the unit netlists and eight
 core models. The top rows come from the link runs after the change to the
 LLR buffer read below, with the dispatcher and buffer netlists mapped again
-and the core model of the core row.
+and the core model of the core row. Linked with the earlier core model (the
+core run at -606.5 ps), the tops gave the same worst slacks, with
+2,846,422.1 um\ :sup:`2` in TRX and 2,844,457.1 um\ :sup:`2` in RX2.
 
 Before that change ``btn_trx`` missed the clock by 107.1 ps (568,312
 cells) and ``btn_rx2`` met it with 3.1 ps (553,404 cells), both on the
