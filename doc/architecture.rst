@@ -114,9 +114,11 @@ Lbuf to dispatch
 ~~~~~~~~~~~~~~~~
 
 ``o_head_valid[s]``, ``o_head_slot[s]`` and ``o_head_desc[s]`` show the oldest
-complete frame of stream s, and ``i_head_pop[s]`` removes it. A read of
-``i_rd_slot`` and ``i_rd_pair`` returns words 2p (low 8Z LLRs) and 2p + 1
-(high 8Z LLRs) in the next cycle, and the data holds until the next read.
+complete frame of stream s, and ``i_head_pop[s]`` removes it. A read
+requested on ``i_rd_en``, ``i_rd_slot`` and ``i_rd_pair`` is made in the
+next cycle from addresses registered beside the tiles, and words 2p (low 8Z
+LLRs) and 2p + 1 (high 8Z LLRs) return two cycles after the request. The
+data holds until the next read.
 For p = 2 the high half is undefined. ``i_free`` returns a slot to the pool
 and may be asserted in the cycle of the slot's last read.
 
@@ -223,7 +225,7 @@ an entry is never given out twice.
 Cycle      Step
 =========  ================================================================
 t          Decision: stream and core
-t + 1      ROB allocation and tag
+t + 1      ROB allocation and tag, first buffer read request
 t + 2      First buffer and row read (reads in t + 2 to t + 4)
 t + 4      First load beat at the dispatcher (beats in t + 4 to t + 6)
 =========  ================================================================
