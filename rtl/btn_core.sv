@@ -181,6 +181,13 @@ module btn_core
   logic       [NUM_COLS-1:0][MAX_ROWS-1:0][ZW-1:0] enter_shift;
   col_mask_t                                       p0_mask;
   col_shift_t                                      p0_shift;
+  logic       [  SLOT_W-1:0]                       next_p0_slot;
+  logic       [ LAYER_W-1:0]                       next_p0_row;
+
+  // Every code module registers the slot and row of the next P0 itself, so
+  // the phase and row nets drive one flop per module, not the row multiplexers.
+  assign next_p0_slot = SLOT_W'(p0_phase + 1'b1);
+  assign next_p0_row  = row_nxt[next_p0_slot];
 
   always_comb begin
     for (int col = 0; col < NUM_COLS; col++) begin
@@ -201,8 +208,8 @@ module btn_core
         .i_enter_slot (enter_slot),
         .i_enter_mask (enter_mask[col]),
         .i_enter_shift(enter_shift[col]),
-        .i_read_slot  (p0_slot),
-        .i_read_row   (row_r[p0_slot]),
+        .i_next_slot  (next_p0_slot),
+        .i_next_row   (next_p0_row),
         .o_mask       (p0_mask[col]),
         .o_shift      (p0_shift[col])
     );
@@ -820,6 +827,15 @@ module btn_core
   // swap timing
   a_stop_squashes_issue :
   assert property (stop_r |-> p1_valid_r && p1_slot_r == stop_slot_r && !p1_live);
+
+  logic [LAYER_W-1:0] next_p0_row_r;
+
+  always_ff @(posedge i_clk) begin
+    next_p0_row_r <= next_p0_row;
+  end
+
+  a_code_row :
+  assert property (p0_go |-> next_p0_row_r == row_r[p0_slot]);
 
   a_move_not_entering :
   assert property (move |-> !($past(enter) && $past(enter_slot) == move_slot));

@@ -16,8 +16,8 @@ module btn_core_code
     input logic [MAX_ROWS-1:0][ZW-1:0] i_enter_shift,
 
     // ROW READ AT P0
-    input  logic [ SLOT_W-1:0] i_read_slot,
-    input  logic [LAYER_W-1:0] i_read_row,
+    input  logic [ SLOT_W-1:0] i_next_slot,  // slot and row of the next cycle's P0
+    input  logic [LAYER_W-1:0] i_next_row,
     output logic               o_mask,
     output logic [     ZW-1:0] o_shift
 );
@@ -38,7 +38,19 @@ module btn_core_code
     end
   end
 
-  assign o_mask  = mask_r[i_read_slot][i_read_row];
-  assign o_shift = shift_r[i_read_slot][i_read_row];
+  // READ SELECTS
+  // Registered here, so each select net of the core drives one flop per
+  // column. The copies are kept, because a flat run would merge them.
+  logic [ SLOT_W-1:0] read_slot_r;
+  logic [LAYER_W-1:0] read_row_r;
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    read_slot_r <= i_next_slot;
+    read_row_r  <= i_next_row;
+  end
+
+  assign o_mask  = mask_r[read_slot_r][read_row_r];
+  assign o_shift = shift_r[read_slot_r][read_row_r];
 
 endmodule
