@@ -397,6 +397,31 @@ are joined.
   Liberty file in their place. The assertions bound into the RTL name
   internal signals and are left out.
 
+Verilator did not get through the whole netlist as one model. Two such
+builds were stopped in Verilator's own passes, after 31 minutes at 3.9 GB
+and after 47 minutes at 11 GB. ``gl-test`` therefore verilates the larger
+modules as hierarchical blocks (``dv/gl/hier.vlt``), and each block is
+verilated once for all its instances:
+
+- the core, and inside it the column, lane, check-node, load stage and RAM
+  modules
+- the code table, the statistics block and the reorder buffer of the rest of
+  the top
+
+Verilator does not match a hierarchical block by an escaped name or by a
+name with a double underscore, and it then inlines the module without a
+warning. The flow names each module after its instance path
+(``\btn_core_col$btn_core.g_col[0].u_col``), so ``gl.mk`` writes a copy of
+the netlist with plain module names (``btn_core_col_at_btn_core_g_col_0_u_col``)
+for Verilator.
+
+Verilator keeps the whole parsed design (4.0 GB) in memory while its make
+runs the blocks, so ``dv/gl/gl.mk`` lets it write the plan only and runs the
+blocks after it has exited. Every block run parses the whole netlist again
+and takes about 1.9 GB, so the blocks are verilated one at a time. Only the
+C++ compile runs in parallel (``GL_JOBS``), at ``-O0`` because the test is
+short. This keeps the build below 5 GB.
+
 The two synthesis runs are independent, and ``make -j2 gl`` runs them side
 by side.
 
@@ -448,7 +473,7 @@ Results
    * - Reset from X, whole TRX top with two cores at Z = 4, Icarus
      - passed. TVALID, TREADY, PREADY, PSLVERR and the interrupt were known
        on each of the 64 cycles after reset, with both TREADY high and the
-       rest low. Build 1 min 12 s at 7.0 GB, run 1 min 24 s at 2.8 GB
+       rest low. Build 1 min 14 s at 7.0 GB, run 56 s at 2.8 GB
      - ``make gl-reset``
    * - ``rates`` on the whole TRX top with two cores at Z = 4, Verilator
      - not finished. The first Verilator build was stopped after 31 min

@@ -55,29 +55,55 @@ gl-reset: $(GL_NETLIST)
 # assertions name RTL signals and are left out. The netlist has no
 # parameters, so the bench's Z and NUM_CORES on it are ignored
 # (PINNOTFOUND).
+#
+# Verilator does not get through the whole netlist as one model, so the
+# modules in dv/gl/hier.vlt are verilated as hierarchical blocks, each once
+# for all its instances. Verilator would hold the whole parsed design while
+# its make runs the blocks, so it only writes the plan (MAKE=true) and the
+# blocks are run after it exits. Every block run parses the whole netlist
+# again, so they run one at a time, and only the C++ compile runs in
+# parallel, unoptimized because the test is short.
 GL_SEQ_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 GL_TEST_DIR = $(GL_DIR)/z$(GL_Z)/test
 GL_CONFIG = trx_z$(GL_Z)_c2
 GL_TB = $(GL_TEST_DIR)/$(GL_CONFIG)/obj/btn_top_tb
+GL_PLAIN_NETLIST = $(GL_DIR)/z$(GL_Z)/btn_trx_plain.v
 GL_VERILATOR_CELLS = $(filter-out %SEQ_RVT_TT_220101.v,$(GL_CELLS)) $(GL_DIR)/seq_cells.v
 GL_JOBS ?= 3
 GL_TESTS ?= rates
+
+# Verilator does not match a hierarchical block by an escaped name or by a
+# name with a double underscore, so the module names that the flow writes
+# from the instance paths are made plain
+$(GL_PLAIN_NETLIST): $(GL_NETLIST)
+	perl -pe 's/\\(btn_\w+)\$$(\S+) /my ($$m, $$p) = ($$1, $$2); $$p =~ s|\W+|_|g; "$${m}_at_$$p "/ge' \
+	  $< > $@.tmp
+	mv $@.tmp $@
 
 $(GL_DIR)/seq_cells.v: $(GL_SEQ_LIB)
 	mkdir -p $(@D)
 	$(YOSYS) -q -p 'read_liberty -ignore_miss_func $<; write_verilog -noattr $@'
 
-$(GL_TB): $(GL_NETLIST) $(GL_DIR)/seq_cells.v dv/top/btn_tb_pkg.sv dv/top/btn_top_tb.sv
-	rm -f $@
+$(GL_TB): $(GL_PLAIN_NETLIST) $(GL_DIR)/seq_cells.v dv/gl/hier.vlt dv/top/btn_tb_pkg.sv dv/top/btn_top_tb.sv
+	rm -rf $(GL_TEST_DIR)/$(GL_CONFIG)
 	mkdir -p $(GL_TEST_DIR)/$(GL_CONFIG)
-	/usr/bin/time -v -o $(GL_TEST_DIR)/$(GL_CONFIG)/build.time \
+	MAKE=true /usr/bin/time -v -o $(GL_TEST_DIR)/$(GL_CONFIG)/plan.time \
 	  $(VERILATOR) --binary --timing --x-initial unique --x-assign unique -Wno-fatal -Wno-lint \
 	  -Wno-style -Wno-SPECIFYIGN -Wno-PINNOTFOUND --timescale 1ns/1ps --top-module btn_top_tb \
-	  -GZ=$(GL_Z) -GNUM_CORES=2 -j $(GL_JOBS) -MAKEFLAGS OPT_FAST=-O1 \
-	  rtl/btn_pkg.sv dv/top/btn_tb_pkg.sv dv/top/btn_top_tb.sv $(GL_NETLIST) $(GL_MACROS) \
+	  -GZ=$(GL_Z) -GNUM_CORES=2 -j $(GL_JOBS) --hierarchical \
+	  dv/gl/hier.vlt rtl/btn_pkg.sv dv/top/btn_tb_pkg.sv dv/top/btn_top_tb.sv $(GL_PLAIN_NETLIST) \
+	  $(GL_MACROS) \
 	  $(GL_VERILATOR_CELLS) \
 	  --Mdir $(GL_TEST_DIR)/$(GL_CONFIG)/obj -o btn_top_tb \
-	  > $(GL_TEST_DIR)/$(GL_CONFIG)/build.log 2>&1 || \
+	  > $(GL_TEST_DIR)/$(GL_CONFIG)/plan.log 2>&1 || \
+	  (tail -20 $(GL_TEST_DIR)/$(GL_CONFIG)/plan.log; exit 1)
+	/usr/bin/time -v -o $(GL_TEST_DIR)/$(GL_CONFIG)/verilate.time \
+	  $(MAKE) -C $(GL_TEST_DIR)/$(GL_CONFIG)/obj -f Vbtn_top_tb_hier.mk -j 1 \
+	  hier_verilation > $(GL_TEST_DIR)/$(GL_CONFIG)/verilate.log 2>&1 || \
+	  (tail -20 $(GL_TEST_DIR)/$(GL_CONFIG)/verilate.log; exit 1)
+	/usr/bin/time -v -o $(GL_TEST_DIR)/$(GL_CONFIG)/build.time \
+	  $(MAKE) -C $(GL_TEST_DIR)/$(GL_CONFIG)/obj -f Vbtn_top_tb_hier.mk -j $(GL_JOBS) OPT_FAST=-O0 \
+	  hier_build > $(GL_TEST_DIR)/$(GL_CONFIG)/build.log 2>&1 || \
 	  (tail -20 $(GL_TEST_DIR)/$(GL_CONFIG)/build.log; exit 1)
 
 gl-test: $(GL_TB)
