@@ -476,7 +476,8 @@ Results
        rest low. Build 1 min 14 s at 7.0 GB, run 56 s at 2.8 GB
      - ``make gl-reset``
    * - ``rates`` on the whole TRX top with two cores at Z = 4, Verilator
-     - not finished. The first Verilator build was stopped after 31 min
-       still in Verilator's own passes (3.9 GB, no C++ written yet), to free
-       memory for ``gl-reset``. No result on the netlist yet
+     - passed, with the same stimulus, ROB peak (25) and LLR buffer peak (16)
+       as on the RTL. Verilation 14 min in 11 runs (the plan, 9 blocks and
+       the top) at 4.0 GB at most, C++ compile 2 min. The 8 us of simulated
+       time (about 3,200 cycles) took 9.8 s, about 320 cycles per second
      - ``make gl-test``

@@ -61,8 +61,9 @@ gl-reset: $(GL_NETLIST)
 # for all its instances. Verilator would hold the whole parsed design while
 # its make runs the blocks, so it only writes the plan (MAKE=true) and the
 # blocks are run after it exits. Every block run parses the whole netlist
-# again, so they run one at a time, and only the C++ compile runs in
-# parallel, unoptimized because the test is short.
+# again, so they run one at a time. Each run writes C++ only (no --binary,
+# whose build would run serially inside the top's run), and the C++ is
+# compiled in parallel afterwards, unoptimized because the test is short.
 GL_SEQ_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 GL_TEST_DIR = $(GL_DIR)/z$(GL_Z)/test
 GL_CONFIG = trx_z$(GL_Z)_c2
@@ -88,9 +89,9 @@ $(GL_TB): $(GL_PLAIN_NETLIST) $(GL_DIR)/seq_cells.v dv/gl/hier.vlt dv/top/btn_tb
 	rm -rf $(GL_TEST_DIR)/$(GL_CONFIG)
 	mkdir -p $(GL_TEST_DIR)/$(GL_CONFIG)
 	MAKE=true /usr/bin/time -v -o $(GL_TEST_DIR)/$(GL_CONFIG)/plan.time \
-	  $(VERILATOR) --binary --timing --x-initial unique --x-assign unique -Wno-fatal -Wno-lint \
-	  -Wno-style -Wno-SPECIFYIGN -Wno-PINNOTFOUND --timescale 1ns/1ps --top-module btn_top_tb \
-	  -GZ=$(GL_Z) -GNUM_CORES=2 -j $(GL_JOBS) --hierarchical \
+	  $(VERILATOR) --cc --exe --main --timing --x-initial unique --x-assign unique -Wno-fatal \
+	  -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-PINNOTFOUND --timescale 1ns/1ps \
+	  --top-module btn_top_tb -GZ=$(GL_Z) -GNUM_CORES=2 --hierarchical \
 	  dv/gl/hier.vlt rtl/btn_pkg.sv dv/top/btn_tb_pkg.sv dv/top/btn_top_tb.sv $(GL_PLAIN_NETLIST) \
 	  $(GL_MACROS) \
 	  $(GL_VERILATOR_CELLS) \
@@ -103,7 +104,7 @@ $(GL_TB): $(GL_PLAIN_NETLIST) $(GL_DIR)/seq_cells.v dv/gl/hier.vlt dv/top/btn_tb
 	  (tail -20 $(GL_TEST_DIR)/$(GL_CONFIG)/verilate.log; exit 1)
 	/usr/bin/time -v -o $(GL_TEST_DIR)/$(GL_CONFIG)/build.time \
 	  $(MAKE) -C $(GL_TEST_DIR)/$(GL_CONFIG)/obj -f Vbtn_top_tb_hier.mk -j $(GL_JOBS) OPT_FAST=-O0 \
-	  hier_build > $(GL_TEST_DIR)/$(GL_CONFIG)/build.log 2>&1 || \
+	  OPT_SLOW=-O0 hier_build > $(GL_TEST_DIR)/$(GL_CONFIG)/build.log 2>&1 || \
 	  (tail -20 $(GL_TEST_DIR)/$(GL_CONFIG)/build.log; exit 1)
 
 gl-test: $(GL_TB)
