@@ -477,7 +477,8 @@ Results
      - ``make gl-reset``
    * - ``rates`` on the whole TRX top with two cores at Z = 4, Verilator
      - passed, with the same stimulus, ROB peak (25) and LLR buffer peak (16)
-       as on the RTL. Verilation 14 min in 11 runs (the plan, 9 blocks and
-       the top) at 4.0 GB at most, C++ compile 2 min. The 8 us of simulated
-       time (about 3,200 cycles) took 9.8 s, about 320 cycles per second
+       as on the RTL. Build 18 min from a clean directory at 4.0 GB at most:
+       plan 1 min 14 s at 4.0 GB, the 9 blocks and the top 11 min 40 s at
+       2.9 GB, C++ compile 5 min. The 8 us of simulated time (about 3,200
+       cycles) took 11.5 s, about 280 cycles per second
      - ``make gl-test``
