@@ -77,7 +77,9 @@ TOPTB_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
 TOPTB_COVERAGE ?=
 TOPTB_COV_SOURCES := $(addprefix $(TOPTB_ROOT)/dv/coverage/,btn_cov_file.sv btn_cov_top.sv \
   btn_cov_bind.sv)
-TOPTB_COV_FLAGS := --coverage-line --coverage-user $(TOPTB_COV_SOURCES)
+# The core's datapath modules carry no points here (see the control file).
+TOPTB_COV_VLT := $(TOPTB_ROOT)/rtl/lint/btn_toptb_cov.vlt
+TOPTB_COV_FLAGS := $(TOPTB_COV_VLT) --coverage-line --coverage-user $(TOPTB_COV_SOURCES)
 toptb_cov = $(if $(filter $*,$(TOPTB_COVERAGE)),$(TOPTB_COV_FLAGS))
 
 TOPTB_OUT = $(abspath $(TOPTB_BUILD))
@@ -103,7 +105,8 @@ $(TOPTB_OUT)/%/flags: FORCE
 	echo '$(toptb_cov)' | cmp -s - $@ || echo '$(toptb_cov)' > $@
 
 # The old binary goes first, so a failed build never leaves a stale one to run
-$(TOPTB_OUT)/%/obj/btn_top_tb: $(TOPTB_SOURCES) $(TOPTB_COV_SOURCES) $(TOPTB_OUT)/%/flags
+$(TOPTB_OUT)/%/obj/btn_top_tb: $(TOPTB_SOURCES) $(TOPTB_COV_SOURCES) $(TOPTB_COV_VLT) \
+  $(TOPTB_OUT)/%/flags
 	rm -f $@
 	mkdir -p $(TOPTB_OUT)/$*
 	cd $(TOPTB_ROOT) && $(VERILATOR) $(TOPTB_FLAGS) -GZ=$(toptb_z) \
