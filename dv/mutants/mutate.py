@@ -9,7 +9,7 @@ import subprocess
 import sys
 import tempfile
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -401,14 +401,28 @@ def run(args):
         if call(vectors, ROOT, args.build / folder / "run.log", args.build_timeout) != 0:
             problems.append(f"{suite} vectors could not be made")
 
-    # The baselines go first and fill the compiler cache for the rows
+    # The baselines go first and fill the compiler cache for the rows. A row is
+    # queued only when its baseline has finished, because a row built beside
+    # its baseline finds nothing in the cache and compiles the whole bench.
+    def base_of(row):
+        suite, config, *_ = row["test"].split(":")
+        return None if suite == "eqy" else f"{suite}:{config}"
+
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         base_jobs = {key: pool.submit(timed, "base_" + key.replace(":", "_"), test, None, args)
                      for key, test in bases.items()}
-        row_jobs = [(row, pool.submit(timed, f"m{row['id']}", row["test"], row, args))
-                    for row in rows]
+        row_jobs = {}
+
+        def queue(key):
+            for row in rows:
+                if base_of(row) == key:
+                    row_jobs[row["id"]] = pool.submit(timed, f"m{row['id']}", row["test"], row, args)
+
+        queue(None)
+        for job in as_completed(base_jobs.values()):
+            queue(next(key for key, other in base_jobs.items() if other is job))
         base = {key: job.result()[0] for key, job in base_jobs.items()}
-        results = [(row, *job.result()) for row, job in row_jobs]
+        results = [(row, *row_jobs[row["id"]].result()) for row in rows]
 
     for key, verdict in base.items():
         state = {"survived": "passed", "killed": "failed"}.get(verdict, verdict)
