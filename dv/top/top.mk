@@ -67,7 +67,9 @@ TOPTB_OPT ?= -O1
 # to 68 s of CPU time (200 statements gave 77 s), and three of its tests took
 # the same CPU time as before.
 TOPTB_SPLIT ?= 1000
-TOPTB_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
+# The control file overrides the no_inline_module pragmas of two core modules
+TOPTB_VLT := $(TOPTB_ROOT)/rtl/lint/btn_toptb_inline.vlt
+TOPTB_FLAGS := $(TOPTB_VLT) --binary --timing --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --top-module btn_top_tb \
   -j $(TOPTB_JOBS) -MAKEFLAGS OPT_FAST=$(TOPTB_OPT) --output-split-cfuncs $(TOPTB_SPLIT)
 # COVERAGE
@@ -105,7 +107,7 @@ $(TOPTB_OUT)/%/flags: FORCE
 	echo '$(toptb_cov)' | cmp -s - $@ || echo '$(toptb_cov)' > $@
 
 # The old binary goes first, so a failed build never leaves a stale one to run
-$(TOPTB_OUT)/%/obj/btn_top_tb: $(TOPTB_SOURCES) $(TOPTB_COV_SOURCES) $(TOPTB_COV_VLT) \
+$(TOPTB_OUT)/%/obj/btn_top_tb: $(TOPTB_SOURCES) $(TOPTB_VLT) $(TOPTB_COV_SOURCES) $(TOPTB_COV_VLT) \
   $(TOPTB_OUT)/%/flags
 	rm -f $@
 	mkdir -p $(TOPTB_OUT)/$*
