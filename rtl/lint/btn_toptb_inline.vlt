@@ -2,7 +2,7 @@
 
 // The top-level builds inline the read and check-node modules of the core,
 // whose loops stay rolled. Verilator emits the code of each instance of an
-// out-of-line module on its own anyway, and the inlined build at Z = 16 needs
-// less C++ and runs as fast.
+// out-of-line module on its own anyway, and the inlined builds compile faster
+// and run as fast.
 inline -module "btn_core_read"
 inline -module "btn_cnu_check"
