@@ -20,6 +20,11 @@ The other builds stay plain:
   whose design the top-level runs already cover.
 - The mutant builds, which call the suite makefiles without the coverage
   settings of the top ``Makefile``.
+- The core's datapath modules (``btn_core_lane``, ``btn_core_col``,
+  ``btn_cnu_check`` and ``btn_core_read``) in the Z = 16 top-level builds,
+  through ``rtl/lint/btn_toptb_cov.vlt``. Their counters sit in the loops of
+  every lane and check node and halve the speed of those runs, and their
+  points are counted from the core unit runs at Z = 16, which hit every one.
 
 The target is 90% of the line points and 90% of the branch points, each
 taken over every file of ``rtl/`` after the exclusions below.

@@ -16,8 +16,10 @@ module btn_cnu_check
     output cnu_msg_t                o_msg
 );
 
-  // The simulator keeps this module out of line and its loops rolled, because
-  // inlined and unrolled copies of every instance triple the C++ of a build.
+  // The simulator keeps the loops of this module rolled, because unrolled
+  // copies of every instance triple the C++ of a build. The unit builds keep
+  // it out of line, and the top-level builds inline it through
+  // rtl/lint/btn_toptb_inline.vlt, where it compiles faster.
   /* verilator no_inline_module */
 
   localparam int GROUPS = LANES / 8;  // partial results between the stages

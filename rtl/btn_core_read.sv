@@ -12,8 +12,9 @@ module btn_core_read
     output logic [      Z-1:0][APP_W-1:0]            o_app
 );
 
-  // The simulator keeps this module out of line, because inlined copies of
-  // every instance triple the C++ of a build.
+  // The unit builds keep this module out of line, because inlined copies of
+  // every instance triple their C++. The top-level builds inline it through
+  // rtl/lint/btn_toptb_inline.vlt, where it compiles faster.
   /* verilator no_inline_module */
 
   typedef logic [Z-1:0][APP_W-1:0] app_col_t;

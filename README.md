@@ -120,8 +120,8 @@ customer's figures and are not adjusted to results.
 | Backlog after a 600-cycle egress stall, rate 3/4, TRX, Z = 16 | LLR buffer back to its level before the stall | back after 98 cycles, no TREADY stall afterwards | `make toptb-test` (`dispatch_stall`) |
 | ROB occupancy peak, rate 3/4 with frames at cap 8 | within 72 entries | 72 | `make toptb-test` (`rob_peak`) |
 | Dispatcher and ROB with behavioural cores that have load and result stages, 2,000 frames at one every 5 cycles, rate 3/4, Z = 4, TRX and RX2, with and without a parked core, with cores parked in the cycle after a decision for them, and with more iterations than the cores can carry | every frame delivered in order with its own data, no core shown parked with a load on its way | 8 of 8 runs pass. Unload starts in consecutive cycles: 368 to 538 of the 2,000 in each run. In the runs with a core parked throughout or with the overload, slots sat free behind an empty load stage while a frame waited for 0.60 to 1.13 slot-cycles a frame | `make disp-test` |
-| Core at Z = 64, four slots, ASAP7 slow corner, before placement: its own logic and seven module variants (column, channel, lane read, lane update, check node, lane map, unload), each mapped once, linked and timed in OpenSTA | 2.5 ns | not met: -606.5 ps in stage P4, where the slot selects of the turnover logic drive the 40 column modules without a buffer tree (313 and 466 loads). Stages P0 to P3 and the unload meet (245.3 ps at worst). 2,445,807 cells, 24 macros, 339,437.1 um2. Each module mapped in at most 1 min 27 s and 0.6 GB, the linked timing run took 7.9 GB | `make synth` |
-| Tops at Z = 64 before placement: glue logic, the unit netlists of `make synth-units` and eight core models, linked in OpenSTA | 2.5 ns | `btn_rx2` 3.1 ps (553,404 cells, 164 macros). `btn_trx` not met: -107.1 ps from the dispatcher's free-slot output to the read address of the LLR buffer's 40 tiles, two nets without a buffer tree (568,312 cells, 172 macros). Both outside the cores | `make synth` |
+| Core at Z = 64, four slots, ASAP7 slow corner, before placement: its own logic and eight module variants (column, code rows, channel, lane read, lane update, check node, lane map, unload), each mapped once, linked and timed in OpenSTA | 2.5 ns | 646.6 ps, from the check-message banks into the lane update at P2. Stage P0 879.5 ps, P1 709.3 ps, P4 1,343.5 ps, the unload 975.8 ps. 2,463,527 cells, 24 macros, 341,055.0 um2. Each module mapped in at most 38 s and 0.6 GB, the core's own logic in 1 min 12 s and 0.7 GB, the linked timing run in 5 min 41 s at 8.3 GB. Before the slot entry, move and P0 selects were registered in every column, channel and code-row module the core missed by 606.5 ps | `make synth` |
+| Tops at Z = 64 before placement: glue logic, the unit netlists of `make synth-units` and eight core models, linked in OpenSTA | 2.5 ns | `btn_trx` 369.7 ps (568,193 cells, 172 macros), `btn_rx2` 760.0 ps (553,262 cells, 164 macros), after the LLR buffer's read addresses were registered beside its tiles (-107.1 ps and 3.1 ps before). Both worst paths are ingress write addresses into the buffer's 40 tiles, nets without a buffer tree | `make synth` |
 | Governor target: TRX, Z = 64, rate 3/4, early termination on, 3.95 dB (model mean 3.49 iterations), 2,000 back-to-back frames | TREADY high after the first frame, governor cuts in under 1% of frames | TREADY low for 0 cycles, 0 of 2,000 frames cut, latency at most 288 cycles (198.7 on average), LLR buffer peak 3 frames. A slot is held on average 3.90 cycles (at most 11) beyond 4 x M x iterations, a staged frame waits 0.75 cycles on average (at most 59) and a done slot 0.22 (at most 6) for the result stage | `make toptb-gov` |
 | Encoder throughput, rate 9/10, no shortening, source at three beats every five cycles | one coded beat every cycle, TREADY high for 2,000 frames | 5.00 cycles a frame over 2,000 frames at Z = 16 and 400 at Z = 64, TREADY low for 0 cycles | `make enc-test` |
 | Decoder and encoder at full load together, TRX rate 3/4, one bank, 300 frames each way | no stall on either side | LLR TREADY and encoder TREADY low for 0 cycles, no idle cycle on the coded output | `make enc-test` (duplex) |
@@ -129,9 +129,9 @@ customer's figures and are not adjusted to results.
 | Formal proofs at Z = 4: ROB order and release, dispatcher order and bank use, code-table bank safety and commit landing, core completion bound, LLR buffer order and slot ownership (4 slots), ingress header references, slot takes, word order and frame completion (4 slots), encoder frame order and bank release (2 codes), no lost statistics update (4 entries), register block error counters and STAT read wait states (with the statistics unit at the product size); at the product size: governor limit range, step entry and return to 8, statistics event capture, snapshot interval and windowed mean | proved, every run decided | 20 of 20 proved (k-induction or PDR) within a `.ci/run`, the core completion bound counted from a frame's entry into its slot, with the load-stage and result-stage waits. Run alone with `-j2` at a load average near 20: 9 min 12 s, 1,044 s of proof time, of which the ingress, governor and encoder runs took 57 s | `make formal` |
 | Code coverage of the RTL: the line and branch totals that `verilator_coverage` prints for the points of `rtl/` after the exclusions of `dv/coverage/exclusions.txt`, each source point counted once over the Z = 16 top-level and unit runs | 90% of lines and of branches, every cover point of the test plan | 585 of 585 line points, 802 of 802 branch points (100%), 29 of 29 cover points hit, within a `.ci/run` | `make coverage` |
 | Mutants in CI, 46 planted one-line faults: the 30 first drawn (three of them replaced after their lines were removed), 3 for the encoder, 3 for the statistics, 4 for the governor and 6 for the load and result stages, the dispatcher and the ROB unload. Each row runs against the smallest bench that catches it | every fault caught, proved equivalent or waived with a reason | 44 caught, row 25 proved equivalent by eqy on `btn_core_lane` alone, row 34 waived (not visible at the ports). 46 rows in 526 s within a `.ci/run` | `make mutants` |
-| Dispatcher and ROB at Z = 64 on their own after the load and result stages were added, RAMs on macros, ASAP7 slow corner, before placement | 2.5 ns | worst slack 814.7 ps (dispatcher, RX2), 834.8 ps (ROB, TRX). The core choice tree arrives at 998.5 ps | `make synth-units` |
+| Dispatcher and ROB at Z = 64 on their own after the load and result stages were added, RAMs on macros, ASAP7 slow corner, before placement | 2.5 ns | worst slack 791.1 ps (dispatcher, RX2), 834.8 ps (ROB, TRX). The free-unit sum arrives at 986.2 ps and the core choice tree at 964.4 ps | `make synth-units` |
 | Code table at Z = 64 on its own, RX2, RAMs on macros, ASAP7 slow corner, before placement | 2.5 ns | worst slack 825.1 ps, 102,465 cells, 12 macros | `make synth-units` |
-| Units at Z = 64 on their own (now with the parameters that each top gives them), RAMs on macros, ASAP7 slow corner, before placement: statistics, register block, encoder, governor, ingress, LLR buffer | 2.5 ns | worst slack 961.7 ps (statistics), 675.2 ps (registers), 396.7 ps (encoder), 1,138.5 ps (governor), 460.8 ps (ingress, TRX, 149,933 cells after one word register was removed; 158,445 before), 116.0 ps (LLR buffer, RX2, after the write addresses were formed ahead of the port grant; -94.0 ps before) | `make synth-units` |
+| Units at Z = 64 on their own (now with the parameters that each top gives them), RAMs on macros, ASAP7 slow corner, before placement: statistics, register block, encoder, governor, ingress, LLR buffer | 2.5 ns | worst slack 961.7 ps (statistics), 675.2 ps (registers), 396.7 ps (encoder), 1,138.5 ps (governor), 460.8 ps (ingress, TRX, 149,933 cells after one word register was removed; 158,445 before), 121.3 ps (LLR buffer, RX2, with the write addresses formed ahead of the port grant and the read addresses registered; -94.0 ps before the first change) | `make synth-units` |
 | Gate level: reset from X of the whole TRX top with two cores at Z = 4, hierarchical netlist from the flow (45 distinct modules, 722,285 cells, 45 macros) in Icarus with the platform's cell models | every control output known when reset ends | TVALID, TREADY, PREADY, PSLVERR and the interrupt known on each of the 64 cycles after reset | `make gl-reset` |
 | Gate level: one top-level test on the same netlist, Verilator | `rates` passes | not reached. The Verilator build of the netlist did not get through Verilator's own passes: stopped after 31 min at 3.9 GB and after 47 min at 11 GB. `rates` passes at Z = 4 on the RTL | `make gl-test` |
 | Layout unit by unit at Z = 16 from one config and SDC, ASAP7 WC and BC (see [doc/layout.rst](doc/layout.rst)) | every net routed, no DRC, no negative setup or hold slack | 4 of the 25 runs passed: `btn_gov` (TRX, 564 cells, WC 1,255.4 / 73.4 ps, BC 1,639.6 / 0.3 ps setup / hold, 0 DRC), `btn_core_turn` (573 cells, WC 922.4 / 56.0 ps, BC 1,345.5 / 1.9 ps, 0 DRC) `btn_core_channel` (368 cells, WC 1,129.2 / 58.9 ps, BC 1,300.8 / 15.9 ps, 0 DRC) and `btn_core_map` (4,850 cells, WC 338.2 / 85.5 ps, BC 937.3 / 28.7 ps, 0 DRC). `btn_csr` (TRX) routed with 0 DRC but missed hold at BC by 5.8 ps in both attempts. `btn_lbuf` (TRX) routed with 0 DRC on its second floorplan (four register-file columns) but missed hold at BC by 10.0 ps, after a CTS failure (RSZ-0060) on the first. `btn_stat` (TRX) failed in CTS (DPL-0036) in its one attempt. The other runs were not made | `make pnr` |
