@@ -96,9 +96,9 @@ First review
      - High
      - Lane selects and rotation amounts computed in P0 with a bypass of the
        record written in the same cycle, the CNU magnitude formed in P1.
-     - ``syn/core/run.sh 16 4``: the whole core at Z = 16 has no
-       negative slack at the slow corner (synthesis only). At Z = 64 only the
-       CNU, the lane map and the unload block were timed on their own.
+     - ``make synth``: the whole core at Z = 64, linked from its module
+       netlists, has no negative slack at the slow corner before placement
+       (P1 709.3 ps, worst 646.6 ps).
    * - 10
      - The completion bound is false if the cap means the limit at the end of
        the frame.
