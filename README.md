@@ -133,7 +133,7 @@ customer's figures and are not adjusted to results.
 | Code table at Z = 64 on its own, RX2, RAMs on macros, ASAP7 slow corner, before placement | 2.5 ns | worst slack 825.1 ps, 102,465 cells, 12 macros | `make synth-units` |
 | Units at Z = 64 on their own (now with the parameters that each top gives them), RAMs on macros, ASAP7 slow corner, before placement: statistics, register block, encoder, governor, ingress, LLR buffer | 2.5 ns | worst slack 961.7 ps (statistics), 675.2 ps (registers), 396.7 ps (encoder), 1,138.5 ps (governor), 460.8 ps (ingress, TRX, 149,933 cells after one word register was removed; 158,445 before), 121.3 ps (LLR buffer, RX2, with the write addresses formed ahead of the port grant and the read addresses registered; -94.0 ps before the first change) | `make synth-units` |
 | Gate level: reset from X of the whole TRX top with two cores at Z = 4, hierarchical netlist from the flow (45 distinct modules, 722,285 cells, 45 macros) in Icarus with the platform's cell models | every control output known when reset ends | TVALID, TREADY, PREADY, PSLVERR and the interrupt known on each of the 64 cycles after reset | `make gl-reset` |
-| Gate level: one top-level test on the same netlist, Verilator | `rates` passes | not reached. The Verilator build of the netlist did not get through Verilator's own passes: stopped after 31 min at 3.9 GB and after 47 min at 11 GB. `rates` passes at Z = 4 on the RTL | `make gl-test` |
+| Gate level: one top-level test on the same netlist in Verilator, with the core, its repeated modules and the larger units as hierarchical blocks | `rates` passes | passed, with the same stimulus and figures as on the RTL (40 frames, ROB peak 25, LLR buffer peak 16). Build 18 min from a clean folder at 4.0 GB at most (plan 1 min 14 s, 9 hierarchical blocks and the top 11 min 40 s, C++ 5 min), `rates` 11.5 s for about 3,200 cycles. The netlist of both gate-level rows was synthesized from the RTL before the slot decisions, the P0 selects and the LLR buffer read addresses were registered, and has not been made again since | `make gl-test` |
 | Layout unit by unit at Z = 16 from one config and SDC, ASAP7 WC and BC (see [doc/layout.rst](doc/layout.rst)) | every net routed, no DRC, no negative setup or hold slack | 4 of the 25 runs passed: `btn_gov` (TRX, 564 cells, WC 1,255.4 / 73.4 ps, BC 1,639.6 / 0.3 ps setup / hold, 0 DRC), `btn_core_turn` (573 cells, WC 922.4 / 56.0 ps, BC 1,345.5 / 1.9 ps, 0 DRC) `btn_core_channel` (368 cells, WC 1,129.2 / 58.9 ps, BC 1,300.8 / 15.9 ps, 0 DRC) and `btn_core_map` (4,850 cells, WC 338.2 / 85.5 ps, BC 937.3 / 28.7 ps, 0 DRC). `btn_csr` (TRX) routed with 0 DRC but missed hold at BC by 5.8 ps in both attempts. `btn_lbuf` (TRX) routed with 0 DRC on its second floorplan (four register-file columns) but missed hold at BC by 10.0 ps, after a CTS failure (RSZ-0060) on the first. `btn_stat` (TRX) failed in CTS (DPL-0036) in its one attempt. The other runs were not made | `make pnr` |
 
 ## Known issues
@@ -183,18 +183,10 @@ Weaknesses of the slot turnover:
 
 Targets missed or not measured:
 
-- The core at Z = 64 misses the 2.5 ns clock by 606.5 ps before placement
-  (`make synth`). The slot selects that `btn_core_turn` decodes (`enter_slot`
-  and `move_slot`) each drive 113 to 466 gate inputs across the 40 column
-  modules from a single cell, because Yosys does not see the loads inside
-  the black-box modules and builds no buffer tree. The second path of the
-  same kind, into `state_r`, misses by 92.1 ps. Registered copies of the
-  slot selects per group of columns are the planned fix and have not been
-  tried. `btn_trx` misses by 107.1 ps on the same kind of net, from the
-  dispatcher's free-slot output into the read address of the LLR buffer's
-  40 tiles. See [doc/synthesis.rst](doc/synthesis.rst).
-- The timing figures at Z = 64 are before placement, where the nets that
-  drive 40 RAM tiles or 40 column modules carry no buffering yet.
+- The timing figures at Z = 64 are before placement. The worst paths of
+  both tops are now the ingress write addresses into the LLR buffer's 40
+  tiles, each driven by one cell without a buffer tree, which only
+  placement would add. No run at Z = 64 has been placed.
 - `.ci/run` needs more than the 100 CPU minutes that a two-core machine
   allows. On a clean clone with an empty HOME, restricted to six CPUs
   (`taskset -c 0-5`, so `make ci` at -j6) with layout runs beside it, it
@@ -210,14 +202,9 @@ Targets missed or not measured:
   the coverage figure. Only a conditional operator in one is counted, as a
   branch pair. Verilator's `--coverage-expr` would count part of it and is
   not built (see [doc/coverage.rst](doc/coverage.rst)).
-- `make gl-test` has no result. Verilator did not get through its own
-  passes on the whole-top netlist at Z = 4 (722,285 cells in 45 distinct
-  modules) in two builds, stopped after 31 minutes at 3.9 GB and after 47
-  minutes at 11 GB. Verilator's hierarchical mode on `btn_core` is the next
-  step. `make gl-reset` reads the same netlist and passes.
-- `regs` fails at Z = 4 on the RTL (PSLVERR on code-table writes at 0x424
-  and above). Z = 4 runs only `rates` and `enc_rates` here, and the failure
-  has not been looked into.
+- No test list runs at Z = 4 in CI. Run by hand outside CI, every
+  top-level test but `lane_cover`, which has no Z = 4 codes, passes at Z = 4
+  on both builds (see [doc/testplan.rst](doc/testplan.rst)).
 - OpenSTA and Icarus refuse the parameters that the flow writes on the
   black-box cores of the rest of the top (STA-0171), so the top cannot yet be
   laid out with its cores as macros.
@@ -263,11 +250,17 @@ Weaknesses found by review:
 - The eqy proof of the saturation compare (row 25) holds for
   `btn_core_lane` at Z = 4 only.
 - With its datapath split into modules that Verilator keeps apart, the core
-  simulates about 2 to 2.5 times slower than with one datapath module, while
-  its builds got faster (the TRX top at Z = 64 from 640 to 419 CPU seconds).
-  Letting Verilator inline the lane and check-node modules and unroll their
-  loops cut the run time of six Z = 16 tests from 18.0 to 13.5 CPU seconds
-  but raised the build from 278 to 451 CPU seconds, so it is not used.
+  simulates about 2 to 2.5 times slower than with one datapath module.
+  Unrolling the loops of the lane, column and check-node modules doubles or
+  triples their C++, so it is not used. The top-level builds inline
+  `btn_core_read` and `btn_cnu_check` (`rtl/lint/btn_toptb_inline.vlt`),
+  which compiles faster and runs as fast, and the Z = 16 top-level coverage
+  builds leave the four datapath modules without counters
+  (`rtl/lint/btn_toptb_cov.vlt`), which halves those runs. Their points are
+  counted from the core unit runs.
 - The shipped codes at Z = 16 reach only 192 of the 288 lane and column
   choices of the datapath, so `lane_cover` loads 16 codes that reach all of
-  them. It has not been checked against a planted fault.
+  them and every rotation step on every lane. Of six faults planted in the
+  lane reads it catches five. It misses a wrong rotation on one lane and
+  column where no lane code places that step, because the codes reach 2,264
+  of the 4,608 combinations of lane, column choice and rotation at Z = 16.
