@@ -43,8 +43,9 @@ internal buses and pipelines in [doc/architecture.rst](doc/architecture.rst).
   load stage and a one-frame result stage, so a slot turns over to its next
   frame four cycles after it stops, and results are unloaded beside the
   running slots. The datapath is built from arrays of identical modules (an
-  APP column per block column, a lane read and a lane update per lane, and a
-  check node per check), so synthesis maps each of them once.
+  APP column and a code-row store per block column, a lane read and a lane
+  update per lane, and a check node per check), so synthesis maps each of
+  them once.
 - A 72-entry reorder buffer with in-order delivery per stream, egress TKEEP on
   the last beat and the frame status on TUSER.
 - Two code-table banks of eight codes with per-code offset and layer order,
