@@ -118,3 +118,9 @@ else
 export CORE_UTILIZATION = $(or $(utilization.$(PNR_UNIT)),40)
 endif
 export PLACE_DENSITY = $(or $(density.$(PNR_UNIT)),0.5)
+
+# TIMING REPAIR
+# Hold is repaired to 25 ps past zero in CTS and after global routing. The
+# register block and the LLR buffer met hold on the global route estimate
+# and then missed it at BC by 5.8 and 10.0 ps on the routed parasitics.
+export HOLD_SLACK_MARGIN = 25

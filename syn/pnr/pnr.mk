@@ -9,7 +9,7 @@
 PNR_DIR = $(abspath $(BUILD_DIR))/pnr
 PNR_CONFIG = $(abspath syn/pnr)
 PNR_Z ?= 16
-PNR_JOBS ?= 4
+PNR_JOBS ?= 3
 PNR_RUNS ?= btn_gov btn_csr btn_stat btn_rob btn_ctab btn_enc btn_disp btn_disp-rx2 \
   btn_ing btn_ing-rx2 btn_lbuf btn_lbuf-rx2 btn_csr-rx2 btn_stat-rx2 btn_rob-rx2 \
   btn_core_col btn_core_channel btn_core_read btn_core_lane btn_cnu_check btn_cnu_own \
