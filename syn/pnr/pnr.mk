@@ -20,6 +20,10 @@ PNR_CORE = $(PNR_FLOW) WORK_HOME=$(PNR_DIR)/core PNR_UNIT=btn_core
 PNR_TOP = $(PNR_FLOW) WORK_HOME=$(PNR_DIR)/top PNR_CORES=2 PNR_BLACKBOX=btn_core PNR_SUFFIX=_rest
 PNR_UNIT = $(PNR_FLOW) WORK_HOME=$(PNR_DIR)/unit PNR_Z=$(PNR_Z)
 
+# Wall-clock time and peak memory of a flow run, from its time file
+pnr_time = awk '/Elapsed \(wall/ {time = $$NF} /Maximum resident/ {peak = $$NF} \
+  END {printf "$(2) run time %s peak memory %.1f GB\n", time, peak / 1048576}' $(1)
+
 # The report's lines start with the design name, PASS or FAIL
 pnr_report = status=0; $(1) run RUN_SCRIPT=$(PNR_CONFIG)/report.tcl RUN_LOG_NAME_STEM=pnr_report \
   > $(2) 2>&1 || status=1; grep -E '^(btn_|PASS|FAIL)' $(2) || tail -20 $(2); exit $$status
@@ -32,6 +36,7 @@ pnr-unit-%: build = $(or $(word 2,$(subst -, ,$*)),trx)
 pnr-unit-%:
 	mkdir -p $(PNR_DIR)/unit
 	/usr/bin/time -v -o $(PNR_DIR)/unit/flow_$*.time $(PNR_UNIT) PNR_UNIT=$(unit) PNR_BUILD=$(build)
+	@$(call pnr_time,$(PNR_DIR)/unit/flow_$*.time,$*)
 	@$(call pnr_report,$(PNR_UNIT) PNR_UNIT=$(unit) PNR_BUILD=$(build),$(PNR_DIR)/unit/report_$*_z$(PNR_Z).log)
 
 # The whole core at PNR_Z, for a machine that can route it

@@ -89,8 +89,10 @@ foreach inst [$block getInsts] {
   }
   set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
 }
-puts [format "%s cells %d macros %d area %.1f um2 unrouted %d drc %d" \
-  $design $cells $macros $area $unrouted $drc]
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+puts [format "%s cells %d macros %d area %.1f um2 utilization %.1f %% unrouted %d drc %d" \
+  $design $cells $macros $area [expr {100.0 * $area / $core_area}] $unrouted $drc]
 
 if {$failed || $unrouted > 0 || $drc > 0} {
   fail "negative slack, unrouted net or DRC violation"
