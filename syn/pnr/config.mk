@@ -55,6 +55,14 @@ core.btn_disp = 5 5 335 335
 die.btn_csr = 0 0 90 90
 core.btn_csr = 5 5 85 85
 
+# The core's unload (1,628 pins) and load stage (8,559 pins) get dies with
+# their pins on at most 40 % of the edge slots (about ten a micron). The
+# register block routed at 31 %, and its pin access did not finish at 53 %.
+die.btn_core_unload = 0 0 140 140
+core.btn_core_unload = 5 5 135 135
+die.btn_core_stage = 0 0 560 560
+core.btn_core_stage = 5 5 555 555
+
 # The statistics unit's 24 register files left no legal site for a clock
 # buffer at 40 % (DPL-0036 in CTS).
 utilization.btn_stat = 30
