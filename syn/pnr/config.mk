@@ -20,6 +20,20 @@ params.btn_disp = -G Z=$(PNR_Z) -G BUILD=$(build_id) -G NUM_CORES=$(PNR_CORES)
 params.btn_rob = -G Z=$(PNR_Z) -G BUILD=$(build_id) -G NUM_CORES=$(PNR_CORES)
 params.btn_enc = -G Z=$(PNR_Z)
 
+# CODE TABLE AND ENCODER PARTS
+# btn_ctab (102,989 cells at Z = 16) and btn_enc (59,446) are past 40,000
+# cells, so each is laid out as its submodules and its own logic, which is
+# the unit with those submodules as black boxes. The two code-table banks
+# are the same module, so one is laid out.
+design.btn_ctab_own = btn_ctab
+blackbox.btn_ctab_own = btn_ctab_bank btn_ctab_commit
+params.btn_ctab_own = $(params.btn_ctab)
+design.btn_enc_own = btn_enc
+blackbox.btn_enc_own = btn_enc_in btn_enc_acc btn_enc_par btn_enc_out
+params.btn_enc_own = $(params.btn_enc)
+$(foreach part,btn_enc_in btn_enc_acc btn_enc_par btn_enc_out, \
+  $(eval params.$(part) = -G Z=$(PNR_Z)))
+
 # CORE PARTS
 # The core is the same in both builds, so its runs carry no build in their
 # names. Each datapath module is laid out once, as every instance is the same
@@ -75,6 +89,14 @@ die.btn_lbuf = 0 0 180 170
 core.btn_lbuf = 5 5 175 165
 macros.btn_lbuf = $(PNR_CONFIG_DIR)/macros.tcl
 
+# The default macro placer packed the statistics unit's register files along
+# the die edges with halo-wide gaps, and CTS put clock buffers into those gaps
+# (DPL-0036 at 40 % and again at 30 %). The ROB's 12 register files are stood
+# in the same four columns as the LLR buffer's before its first run.
+die.btn_rob = 0 0 160 160
+core.btn_rob = 5 5 155 155
+macros.btn_rob = $(PNR_CONFIG_DIR)/macros.tcl
+
 export PLATFORM = asap7
 ifeq ($(PNR_UNIT),)
 export DESIGN_NAME = btn_$(PNR_BUILD)
@@ -85,7 +107,7 @@ export DESIGN_NAME = $(or $(design.$(PNR_UNIT)),$(PNR_UNIT))
 export DESIGN_NICKNAME = $(PNR_UNIT)_z$(PNR_Z)$(PNR_SUFFIX)
 params = $(params.$(PNR_UNIT))
 else
-export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NAME = $(or $(design.$(PNR_UNIT)),$(PNR_UNIT))
 export DESIGN_NICKNAME = $(PNR_UNIT)_$(PNR_BUILD)_z$(PNR_Z)
 params = $(params.$(PNR_UNIT))
 endif
