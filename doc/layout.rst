@@ -50,6 +50,13 @@ missed hold after the clock tree was built. The flow stopped at its limit of
 
 There are no timing exceptions.
 
+The flow repairs hold after CTS and again after global routing, on estimated
+parasitics. The register block and the LLR buffer met hold there in their
+first runs and then missed it at BC by 5.8 and 10.0 ps on the parasitics of
+the routed design. Every run since then repairs hold to a margin of 25 ps
+(``HOLD_SLACK_MARGIN`` in the config). The margin is a setting of the
+repair, not a constraint, so the report still checks hold against zero.
+
 Floorplans
 ----------
 
@@ -74,7 +81,22 @@ A run with macros uses a 2 um macro halo.
    * - ``btn_stat``
      - 30 % utilization, placement density 0.45
      - At 40 % no legal site was left for one clock buffer among its 24
-       ``fakeregfile_64x64`` macros (DPL-0036 in CTS).
+       ``fakeregfile_64x64`` macros (DPL-0036 in CTS). This floorplan failed
+       the same way (see below).
+   * - ``btn_rob``
+     - die 160 um square, macros in four columns (``syn/pnr/macros.tcl``)
+     - The default macro placer packed the register files of ``btn_stat``
+       along the die edges with gaps as wide as the halo, and CTS put clock
+       buffers into the gaps. The ROB's 12 ``fakeregfile_128x64`` are stood
+       in the columns of the LLR buffer from its first run.
+   * - ``btn_core_unload``
+     - die 140 um square
+     - Its 1,628 pins take 29 % of the edge slots (about ten a micron of
+       edge). The register block routed at 31 %, and its pin access did not
+       finish at 53 %.
+   * - ``btn_core_stage``
+     - die 560 um square
+     - Its 8,559 pins take 37 % of the edge slots, for the same reason.
    * - ``btn_lbuf``
      - die 180 x 170 um, macros in four columns (``syn/pnr/macros.tcl``)
      - The 20 ``fakeregfile_64x64`` macros carry a 640-bit write bus and a
@@ -103,6 +125,21 @@ is the same layout. ``btn_core_own`` is ``btn_core`` with those modules as
 black boxes (``SYNTH_BLACKBOXES``). ``btn_cnu`` synthesizes to 41,538 cells
 at Z = 16, so it is split the same way into ``btn_cnu_check`` and
 ``btn_cnu_own``.
+
+The code table and the encoder are past 40,000 cells at Z = 16 too (102,989
+and 59,446 cells after synthesis), so their submodules are laid out on
+their own. These are ``btn_ctab_bank`` (one of the two identical banks, with
+six ``fakeram7_64x256``), ``btn_ctab_commit``, ``btn_enc_in``,
+``btn_enc_acc``, ``btn_enc_par`` and ``btn_enc_out``. The logic left in each
+unit has no run. With its submodules as black boxes the code table is still
+85,300 cells (``btn_ctab_own``). The encoder's own logic is 21,615 cells
+(``btn_enc_own``, its word RAM in registers at this size), but that run
+stopped in the flow's first OpenROAD step. The flow writes the RTL
+parameters on each black-box instance, and OpenROAD's Verilog reader
+rejects them (STA-0171). Each black box would also need a LEF and Liberty
+view of its part's layout before the parent could be placed, and the config
+does not build those. ``btn_cnu_own`` is set up the same way and has not
+been run, so we expect it to stop at the same point.
 
 Size of the runs
 ----------------
@@ -172,13 +209,15 @@ Running
 
 Each run lands in ``build/pnr/unit`` under the name
 ``<unit>_<build>_z16``, with its wall-clock time in ``flow_<run>.time`` and
-its report in ``report_<run>_z16.log``. The flow runs with ``NUM_CORES=4``
-(``PNR_JOBS``).
+its report in ``report_<run>_z16.log``. The flow runs with ``NUM_CORES=3``
+(``PNR_JOBS``), and the target prints the run's wall-clock time and peak
+memory from the time file.
 
 ``syn/pnr/report.tcl`` runs in OpenROAD inside the flow's environment
 (``make run``). It loads the final database and its SPEF, prints the worst
 setup and hold slack at each corner, and then the cell and macro count, the
-area, the number of unrouted nets and the router's DRC count from
+area, the utilization (that area over the core area, fillers and tap cells
+left out), the number of unrouted nets and the router's DRC count from
 ``5_route_drc.rpt``. It fails on a missing file, a corner without paths, a
 DRC line it cannot parse, a negative slack, an unrouted net or a DRC
 violation.

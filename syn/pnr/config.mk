@@ -69,13 +69,18 @@ core.btn_disp = 5 5 335 335
 die.btn_csr = 0 0 90 90
 core.btn_csr = 5 5 85 85
 
-# The core's unload (1,628 pins) and load stage (8,559 pins) get dies with
+# The core's unload (1,628 pins), its load stage (8,559 pins) and the
+# encoder's input (1,555 pins) and accumulator (1,049 pins) get dies with
 # their pins on at most 40 % of the edge slots (about ten a micron). The
 # register block routed at 31 %, and its pin access did not finish at 53 %.
 die.btn_core_unload = 0 0 140 140
 core.btn_core_unload = 5 5 135 135
 die.btn_core_stage = 0 0 560 560
 core.btn_core_stage = 5 5 555 555
+die.btn_enc_in = 0 0 100 100
+core.btn_enc_in = 5 5 95 95
+die.btn_enc_acc = 0 0 80 80
+core.btn_enc_acc = 5 5 75 75
 
 # The statistics unit's 24 register files left no legal site for a clock
 # buffer at 40 % (DPL-0036 in CTS).
@@ -96,6 +101,11 @@ macros.btn_lbuf = $(PNR_CONFIG_DIR)/macros.tcl
 die.btn_rob = 0 0 160 160
 core.btn_rob = 5 5 155 155
 macros.btn_rob = $(PNR_CONFIG_DIR)/macros.tcl
+
+# A code-table bank has six fakeram7_64x256, stood in three of the columns
+die.btn_ctab_bank = 0 0 200 120
+core.btn_ctab_bank = 5 5 195 115
+macros.btn_ctab_bank = $(PNR_CONFIG_DIR)/macros.tcl
 
 export PLATFORM = asap7
 ifeq ($(PNR_UNIT),)
