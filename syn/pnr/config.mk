@@ -69,14 +69,21 @@ core.btn_disp = 5 5 335 335
 die.btn_csr = 0 0 90 90
 core.btn_csr = 5 5 85 85
 
-# The core's unload (1,628 pins), its load stage (8,559 pins) and the
-# encoder's input (1,555 pins) and accumulator (1,049 pins) get dies with
-# their pins on at most 40 % of the edge slots (about ten a micron). The
-# register block routed at 31 %, and its pin access did not finish at 53 %.
+# Units with many pins for their logic get dies with their pins on at most
+# 40 % of the edge slots (about ten a micron). The register block routed at
+# 31 %, and its pin access did not finish at 53 %. Pins: unload 1,628, load
+# stage 8,559, column 1,412, lane read 1,293, lane update 907, encoder input
+# 1,555 and accumulator 1,049.
 die.btn_core_unload = 0 0 140 140
 core.btn_core_unload = 5 5 135 135
 die.btn_core_stage = 0 0 560 560
 core.btn_core_stage = 5 5 555 555
+die.btn_core_col = 0 0 90 90
+core.btn_core_col = 5 5 85 85
+die.btn_core_read = 0 0 80 80
+core.btn_core_read = 5 5 75 75
+die.btn_core_lane = 0 0 60 60
+core.btn_core_lane = 5 5 55 55
 die.btn_enc_in = 0 0 100 100
 core.btn_enc_in = 5 5 95 95
 die.btn_enc_acc = 0 0 80 80
