@@ -89,14 +89,18 @@ A run with macros uses a 2 um macro halo.
        along the die edges with gaps as wide as the halo, and CTS put clock
        buffers into the gaps. The ROB's 12 ``fakeregfile_128x64`` are stood
        in the columns of the LLR buffer from its first run.
-   * - ``btn_core_unload``
-     - die 140 um square
-     - Its 1,628 pins take 29 % of the edge slots (about ten a micron of
-       edge). The register block routed at 31 %, and its pin access did not
-       finish at 53 %.
-   * - ``btn_core_stage``
-     - die 560 um square
-     - Its 8,559 pins take 37 % of the edge slots, for the same reason.
+   * - ``btn_core_unload``, ``btn_core_stage``, ``btn_core_col``,
+       ``btn_core_read``, ``btn_core_lane``, ``btn_enc_in``,
+       ``btn_enc_acc``
+     - die 140, 560, 90, 80, 60, 100 and 80 um square
+     - Their 1,628, 8,559, 1,412, 1,293, 907, 1,555 and 1,049 pins would take
+       more than 40 % of the edge slots (about ten a micron of edge) of a
+       40 % die, up to 85 % for the column. The register block routed at
+       31 %, and its pin access did not finish at 53 %.
+   * - ``btn_ctab_bank``
+     - die 200 x 120 um, macros in three columns (``syn/pnr/macros.tcl``)
+     - Its six ``fakeram7_64x256`` are stood like the register files of the
+       ROB.
    * - ``btn_lbuf``
      - die 180 x 170 um, macros in four columns (``syn/pnr/macros.tcl``)
      - The 20 ``fakeregfile_64x64`` macros carry a 640-bit write bus and a
@@ -119,8 +123,8 @@ We took the LLR buffer through three floorplans:
 - The four columns above, which keep the clock sinks within 170 um.
 
 The core's parts are laid out as modules of their own. Each datapath module
-(``btn_core_col``, ``btn_core_channel``, ``btn_core_read``,
-``btn_core_lane`` and ``btn_cnu``) is laid out once, because every instance
+(``btn_core_code``, ``btn_core_col``, ``btn_core_channel``,
+``btn_core_read``, ``btn_core_lane`` and ``btn_cnu``) is laid out once, because every instance
 is the same layout. ``btn_core_own`` is ``btn_core`` with those modules as
 black boxes (``SYNTH_BLACKBOXES``). ``btn_cnu`` synthesizes to 41,538 cells
 at Z = 16, so it is split the same way into ``btn_cnu_check`` and
@@ -138,8 +142,10 @@ stopped in the flow's first OpenROAD step. The flow writes the RTL
 parameters on each black-box instance, and OpenROAD's Verilog reader
 rejects them (STA-0171). Each black box would also need a LEF and Liberty
 view of its part's layout before the parent could be placed, and the config
-does not build those. ``btn_cnu_own`` is set up the same way and has not
-been run, so we expect it to stop at the same point.
+does not build those. ``btn_core_own``, with the code rows moved into
+``btn_core_code``, is now 15,686 cells and 6 ``fakeram7_64x256``, and it
+stopped at the same point. ``btn_cnu_own`` is set up the same way and has
+not been run, so we expect it to stop there too.
 
 Size of the runs
 ----------------
