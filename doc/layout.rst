@@ -232,10 +232,13 @@ Layout results
 --------------
 
 Every run below was made with ``make pnr-unit-<run>`` (one step of
-``make pnr``) at Z = 16, with four threads on a machine that other jobs kept
-at a load of 13 to 44 on eight cores. Slack is the worst over all paths at
-the corner, in ps. Utilization is the flow's effective figure after the
-floorplan.
+``make pnr``) at Z = 16 on a machine that other jobs kept at a load of 13 to
+44 on eight cores. The runs up to the second ``btn_lbuf`` used four threads
+and no hold margin, and the later runs three threads and the 25 ps margin.
+The figures come from ``syn/pnr/report.tcl`` and the run's time file. Slack
+is the worst over all paths at the corner, in ps. For a run that stopped
+before routing, the cells are those after synthesis and the utilization is
+the one the config sets.
 
 .. list-table::
    :header-rows: 1
@@ -247,104 +250,186 @@ floorplan.
      - WC setup / hold
      - BC setup / hold
      - DRC
-     - Run time
+     - Run time, peak memory
      - Result
    * - ``btn_gov`` (TRX)
      - 564
      - 0
-     - 41 %
+     - 46 %
      - 1,255.4 / 73.4
      - 1,639.6 / 0.3
      - 0
-     - 5 min 3 s
+     - 5 min 3 s, 1.3 GB
      - passed
-   * - ``btn_csr`` (TRX), die 90 um square
+   * - ``btn_csr`` (TRX), die 90 um square, second attempt
      - 9,939
      - 0
-     - 17 %
+     - 19 %
      - 798.9 / 54.8
      - 1,122.5 / -5.8
      - 0
-     - 52 min 3 s
-     - failed, hold at BC after routing
-   * - ``btn_stat`` (TRX), 40 %
+     - 52 min 3 s, 5.6 GB
+     - missed, hold at BC after routing
+   * - ``btn_stat`` (TRX), 40 %, first attempt
      - 25,559 after synthesis
      - 24
-     - 40 %
+     - 40 % (set)
      -
      -
      -
-     - 21 min
+     - 20 min 35 s, 0.8 GB
      - failed in CTS, no legal site for one clock buffer (DPL-0036)
-   * - ``btn_lbuf`` (TRX), two macro columns on a 160 x 320 um die
-     - 6,122 after synthesis
-     - 20
-     - 12 %
-     - no setup violation before hold repair
-     -
-     -
-     - 10 min
-     - failed in CTS, hold buffer limit after 3,035 buffers with -93 ps
-       left (RSZ-0060)
-   * - ``btn_core_turn``
-     - 573
-     - 0
-     - 42 %
-     - 922.4 / 56.0
-     - 1,345.5 / 1.9
-     - 0
-     - 27 min 29 s
-     - passed
-   * - ``btn_core_channel``
-     - 368
-     - 0
-     - 44 %
-     - 1,129.2 / 58.9
-     - 1,300.8 / 15.9
-     - 0
-     - 3 min 28 s
-     - passed
-   * - ``btn_core_map``
-     - 4,850
-     - 0
-     - 44 %
-     - 338.2 / 85.5
-     - 937.3 / 28.7
-     - 0
-     - 8 min 46 s
-     - passed
-   * - ``btn_lbuf`` (TRX), four macro columns on a 180 x 170 um die
+   * - ``btn_lbuf`` (TRX), four macro columns, second attempt
      - 11,432
      - 20
      - 22 %
      - 1,011.9 / 44.0
      - 1,505.0 / -10.0
      - 0
-     - 48 min 45 s
-     - failed, hold at BC after routing. Every net routed
+     - 48 min 45 s, 13.3 GB
+     - missed, hold at BC after routing
+   * - ``btn_core_turn``
+     - 573
+     - 0
+     - 41 %
+     - 922.4 / 56.0
+     - 1,345.5 / 1.9
+     - 0
+     - 27 min 29 s, 1.4 GB
+     - passed
+   * - ``btn_core_channel``, slot entry not yet registered
+     - 368
+     - 0
+     - 42 %
+     - 1,129.2 / 58.9
+     - 1,300.8 / 15.9
+     - 0
+     - 3 min 28 s, 1.3 GB
+     - passed
+   * - ``btn_core_map``
+     - 4,850
+     - 0
+     - 43 %
+     - 338.2 / 85.5
+     - 937.3 / 28.7
+     - 0
+     - 8 min 46 s, 1.8 GB
+     - passed
+   * - ``btn_stat`` (TRX), 30 %, density 0.45, second attempt
+     - 25,559 after synthesis
+     - 24
+     - 30 % (set)
+     -
+     -
+     -
+     - 15 min 56 s, 0.8 GB
+     - missed, failed in CTS, no legal site for four clock buffers (DPL-0036)
+   * - ``btn_rob`` (TRX), die 160 um square, four macro columns
+     - 32,467 after synthesis
+     - 12
+     - 36 % after global routing
+     -
+     -
+     -
+     - 46 min 13 s, 10.8 GB
+     - killed for memory in detailed route (10.8 GB), after CTS and global routing
+   * - ``btn_ctab_commit`` (TRX)
+     - 6,552
+     - 0
+     - 62 %
+     - 828.2 / 86.6
+     - 1,152.6 / 21.4
+     - 0
+     - 1 h 0 min 51 s, 2.4 GB
+     - passed. Stopped for 46 min 9 s of the run time while ``btn_rob`` ran
+   * - ``btn_core_code``
+     - 1,077
+     - 0
+     - 43 %
+     - 983.4 / 71.1
+     - 1,229.8 / 28.2
+     - 0
+     - 5 min 9 s, 1.5 GB
+     - passed
+   * - ``btn_core_read``, die 80 um square
+     - 2,700
+     - 0
+     - 6 %
+     - 739.0 / 120.1
+     - 1,087.8 / 49.0
+     - 0
+     - 9 min 10 s, 2.1 GB
+     - passed
+   * - ``btn_core_channel``, slot entry registered
+     - 428
+     - 0
+     - 46 %
+     - 1,487.0 / 46.5
+     - 1,748.1 / 29.3
+     - 0
+     - 3 min 28 s, 1.2 GB
+     - passed
+   * - ``btn_cnu_check``
+     - 3,027
+     - 0
+     - 43 %
+     - 797.1 / 70.3
+     - 1,307.8 / 25.8
+     - 0
+     - 11 min 10 s, 3.3 GB
+     - passed
+   * - ``btn_enc_out`` (TRX)
+     - 6,387
+     - 0
+     - 42 %
+     - 1,230.9 / 57.3
+     - 1,358.4 / 22.3
+     - 0
+     - 16 min 30 s, 2.9 GB
+     - passed
+   * - ``btn_core_col``, die 90 um square, slot entry registered
+     - 5,423
+     - 0
+     - 10 %
+     - 820.2 / 27.4
+     - 1,117.7 / 21.6
+     - 0
+     - 11 min 55 s, 4.5 GB
+     - passed
 
-The earlier layouts of the LLR buffer are described under floorplans. The
-first run of ``btn_csr``, at 40 % with 1,140 pins on a 51 um die, was
-stopped after 50 minutes in pin access before global routing. The second
-routed cleanly and met setup at both corners, but the hold repair before
-detailed routing left -5.8 ps at BC once the routed parasitics were read.
-Both ``btn_csr`` attempts are misses. The second floorplan of the LLR
-buffer cleared the congestion and passed CTS, and the run routed with no DRC
-violation, but it missed hold at BC by 10.0 ps after routing. With the CTS
-failure of the first floorplan these are its two attempts, so it is a miss
-too. The first run of ``btn_core_map`` and ``btn_core_read`` stopped in the
-flow's synthesis step, because the SDC referred to a clock port and a
-register that they do not have. A hold margin in the repair
-(``HOLD_SLACK_MARGIN``) is the next step for it, and for the units after
-it.
+The first run of ``btn_csr``, at 40 % with 1,140 pins on a 51 um die, was
+stopped after 50 minutes in pin access before global routing, and the first
+run of the LLR buffer failed in CTS on its two-column floorplan (both are
+described under floorplans). These were the first attempts of the two
+misses above. ``btn_stat`` failed in CTS on both floorplans, so it is a miss
+too. Its register files were packed along the die edges with gaps as wide as
+the halo, and CTS put clock buffers into the gaps. A third floorplan, with
+the macros stood in columns as for the ROB, is the next step. The first runs
+of ``btn_core_map`` and ``btn_core_read`` stopped in the flow's synthesis
+step, because the SDC referred to a clock port and a register that they do
+not have.
+
+``btn_rob`` placed its register files in columns, passed CTS and global
+routing, and was killed by the kernel for memory in detailed routing while
+the machine was shared. Its detailed routing had reached 9.9 GB at 40 % of
+the first iteration, so it must run alone, like ``btn_lbuf``. The global
+route result is kept. A second detailed route from it, under the shared lock
+and with no other layout running, had not finished when this table was
+written, so the run has no figures yet.
+
+The hold margin has held so far: every run with it met hold at BC after
+routing, by at least 21.4 ps (``btn_ctab_commit``). The column and channel
+modules were laid out again after their slot entry and move decisions were
+registered.
+``btn_core_lane`` was still in detailed routing when this table was written.
 
 Runs not made
 -------------
 
-These runs are set up in the config and listed in ``PNR_RUNS`` but have not
-been made, because the machine time ran out. ``btn_stat`` is listed with the
-floorplan of its second attempt. The sizes come from the flow's synthesis (``make pnr-unit-<run>`` stopped after ``synth``) where we have
-them.
+The runs below have not been made, because the machine time ran out. A run
+past about 20,000 cells, or one that may need more than 5 GB, needs the
+machine to itself, and those runs came last. The sizes come from the flow's
+synthesis (``make pnr-unit-<run>`` stopped after ``synth``).
 
 .. list-table::
    :header-rows: 1
@@ -353,57 +438,67 @@ them.
      - Cells after synthesis
      - Ports (bits)
      - Note
-   * - ``btn_stat`` (TRX), 30 %
-     - 25,559 and 24 macros
-     - 161
-     - second attempt
-   * - ``btn_rob`` (TRX)
-     - 32,467 and 12 ``fakeregfile_128x64``
-     - 947
-     -
-   * - ``btn_ctab``, ``btn_enc``, ``btn_disp`` (TRX)
-     - not synthesized
-     -
-     -
+   * - ``btn_disp`` (TRX)
+     - 10,760
+     - 5,838
+     - die 340 um square
    * - ``btn_ing`` (TRX)
-     - not synthesized
+     - 35,478
+     - 2,510
      -
-     - 149,933 at Z = 64 (``make synth-units``)
-   * - ``btn_disp``, ``btn_ing``, ``btn_lbuf``, ``btn_csr``, ``btn_stat``,
-       ``btn_rob`` (RX2)
-     - not synthesized
+   * - ``btn_disp`` (RX2)
+     - 13,320
+     - 5,838
+     - die 340 um square
+   * - ``btn_ing`` (RX2)
+     - 34,031
+     - 2,150
      -
+   * - ``btn_lbuf`` (RX2)
+     - 8,066 and 20 ``fakeregfile_64x64``
+     - 2,755
+     - four macro columns. The TRX run peaked at 13.3 GB
+   * - ``btn_csr`` (RX2)
+     - 8,567
+     - 1,140
+     - die 90 um square. The TRX run peaked at 5.6 GB
+   * - ``btn_stat`` (RX2)
+     - 26,942 and 24 ``fakeregfile_64x64``
+     - 161
+     - needs the floorplan that ``btn_stat`` lacks
+   * - ``btn_rob`` (RX2)
+     - 32,242 and 12 ``fakeregfile_128x64``
+     - 947
+     - four macro columns
+   * - ``btn_ctab_bank``
+     - 11,760 and 6 ``fakeram7_64x256``
+     - 1,606
+     - three macro columns
+   * - ``btn_enc_in``, ``btn_enc_acc``, ``btn_enc_par``
+     - 7,285, 14,817, 8,445
+     - 1,555, 1,049, 498
      -
-   * - ``btn_core_col``
-     - 4,556
-     - 1,412
-     -
-   * - ``btn_core_read``
-     - 1,589
-     - 1,293
-     -
-   * - ``btn_core_lane``
-     - 6,740
-     - 907
-     -
-   * - ``btn_cnu`` (whole)
-     - 41,538
-     - 3,862
-     - past 40,000, split into ``btn_cnu_check`` and ``btn_cnu_own``,
-       neither synthesized yet
+   * - ``btn_core_unload``
+     - 13,454
+     - 1,628
+     - die 140 um square
    * - ``btn_core_stage``
      - 19,708
      - 8,559
-     - will need a die sized for its pins, like ``btn_disp``
-   * - ``btn_core_unload``
-     - 12,972
-     - 1,628
+     - die 560 um square
+   * - ``btn_ctab_own``
+     - 85,300
+     - 4,013
+     - past 40,000 with its parts as black boxes, so it cannot be split
+       further as the RTL stands
+   * - ``btn_enc_own``, ``btn_core_own``
+     - 21,615, and 15,686 with 6 ``fakeram7_64x256``
+     - 2,242, 2,787
+     - stop in the first OpenROAD step (STA-0171), see above
+   * - ``btn_cnu_own``
+     - not synthesized
      -
-   * - ``btn_core_own``
-     - 56,858 and 6 ``fakeram7_64x256``
-     - 2,787
-     - past 40,000 with every submodule as a black box, so it cannot be
-       split further as the RTL stands. It is left out of ``PNR_RUNS``
+     - set up like ``btn_core_own``
 
 Gate level
 ----------
