@@ -396,6 +396,15 @@ the one the config sets.
      - 0
      - 11 min 55 s, 4.5 GB
      - passed
+   * - ``btn_core_lane``, die 60 um square
+     - 7,708
+     - 0
+     - 37 %
+     - 284.0 / 71.0
+     - 921.3 / 20.6
+     - 0
+     - 9 min 32 s, 3.1 GB
+     - passed
 
 The first run of ``btn_csr``, at 40 % with 1,140 pins on a 51 um die, was
 stopped after 50 minutes in pin access before global routing, and the first
@@ -417,11 +426,9 @@ route result is kept. A second detailed route from it, under the shared lock
 and with no other layout running, had not finished when this table was
 written, so the run has no figures yet.
 
-The hold margin has held so far: every run with it met hold at BC after
-routing, by at least 21.4 ps (``btn_ctab_commit``). The column and channel
-modules were laid out again after their slot entry and move decisions were
-registered.
-``btn_core_lane`` was still in detailed routing when this table was written.
+Every run with the hold margin met hold at BC after routing, by at least
+21.4 ps (``btn_ctab_commit``). The column and channel modules were laid out
+again after their slot entry and move decisions were registered.
 
 Runs not made
 -------------
