@@ -427,7 +427,7 @@ and with no other layout running, had not finished when this table was
 written, so the run has no figures yet.
 
 Every run with the hold margin met hold at BC after routing, by at least
-21.4 ps (``btn_ctab_commit``). The column and channel modules were laid out
+20.6 ps (``btn_core_lane``). The column and channel modules were laid out
 again after their slot entry and move decisions were registered.
 
 Runs not made
