@@ -422,9 +422,9 @@ not have.
 routing, and was killed by the kernel for memory in detailed routing while
 the machine was shared. Its detailed routing had reached 9.9 GB at 40 % of
 the first iteration, so it must run alone, like ``btn_lbuf``. The global
-route result is kept. A second detailed route from it, under the shared lock
-and with no other layout running, had not finished when this table was
-written, so the run has no figures yet.
+route result is kept. A second detailed route from it, to run under the
+shared lock with no other layout running, was still waiting for the lock
+when this table was written, so the run has no figures yet.
 
 Every run with the hold margin met hold at BC after routing, by at least
 20.6 ps (``btn_core_lane``). The column and channel modules were laid out
