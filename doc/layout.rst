@@ -423,8 +423,8 @@ routing, and was killed by the kernel for memory in detailed routing while
 the machine was shared. Its detailed routing had reached 9.9 GB at 40 % of
 the first iteration, so it must run alone, like ``btn_lbuf``. The global
 route result is kept. A second detailed route from it, to run under the
-shared lock with no other layout running, was still waiting for the lock
-when this table was written, so the run has no figures yet.
+shared lock with no other layout running, did not get the lock in time and
+was not made, so the run has no figures.
 
 Every run with the hold margin met hold at BC after routing, by at least
 20.6 ps (``btn_core_lane``). The column and channel modules were laid out
