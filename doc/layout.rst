@@ -50,6 +50,13 @@ missed hold after the clock tree was built. The flow stopped at its limit of
 
 There are no timing exceptions.
 
+The flow repairs hold after CTS and again after global routing, on estimated
+parasitics. The register block and the LLR buffer met hold there in their
+first runs and then missed it at BC by 5.8 and 10.0 ps on the parasitics of
+the routed design. Every run since then repairs hold to a margin of 25 ps
+(``HOLD_SLACK_MARGIN`` in the config). The margin is a setting of the
+repair, not a constraint, so the report still checks hold against zero.
+
 Floorplans
 ----------
 
@@ -74,7 +81,26 @@ A run with macros uses a 2 um macro halo.
    * - ``btn_stat``
      - 30 % utilization, placement density 0.45
      - At 40 % no legal site was left for one clock buffer among its 24
-       ``fakeregfile_64x64`` macros (DPL-0036 in CTS).
+       ``fakeregfile_64x64`` macros (DPL-0036 in CTS). This floorplan failed
+       the same way (see below).
+   * - ``btn_rob``
+     - die 160 um square, macros in four columns (``syn/pnr/macros.tcl``)
+     - The default macro placer packed the register files of ``btn_stat``
+       along the die edges with gaps as wide as the halo, and CTS put clock
+       buffers into the gaps. The ROB's 12 ``fakeregfile_128x64`` are stood
+       in the columns of the LLR buffer from its first run.
+   * - ``btn_core_unload``, ``btn_core_stage``, ``btn_core_col``,
+       ``btn_core_read``, ``btn_core_lane``, ``btn_enc_in``,
+       ``btn_enc_acc``
+     - die 140, 560, 90, 80, 60, 100 and 80 um square
+     - Their 1,628, 8,559, 1,412, 1,293, 907, 1,555 and 1,049 pins would take
+       more than 40 % of the edge slots (about ten a micron of edge) of a
+       40 % die, up to 85 % for the column. The register block routed at
+       31 %, and its pin access did not finish at 53 %.
+   * - ``btn_ctab_bank``
+     - die 200 x 120 um, macros in three columns (``syn/pnr/macros.tcl``)
+     - Its six ``fakeram7_64x256`` are stood like the register files of the
+       ROB.
    * - ``btn_lbuf``
      - die 180 x 170 um, macros in four columns (``syn/pnr/macros.tcl``)
      - The 20 ``fakeregfile_64x64`` macros carry a 640-bit write bus and a
@@ -97,12 +123,29 @@ We took the LLR buffer through three floorplans:
 - The four columns above, which keep the clock sinks within 170 um.
 
 The core's parts are laid out as modules of their own. Each datapath module
-(``btn_core_col``, ``btn_core_channel``, ``btn_core_read``,
-``btn_core_lane`` and ``btn_cnu``) is laid out once, because every instance
+(``btn_core_code``, ``btn_core_col``, ``btn_core_channel``,
+``btn_core_read``, ``btn_core_lane`` and ``btn_cnu``) is laid out once, because every instance
 is the same layout. ``btn_core_own`` is ``btn_core`` with those modules as
 black boxes (``SYNTH_BLACKBOXES``). ``btn_cnu`` synthesizes to 41,538 cells
 at Z = 16, so it is split the same way into ``btn_cnu_check`` and
 ``btn_cnu_own``.
+
+The code table and the encoder are past 40,000 cells at Z = 16 too (102,989
+and 59,446 cells after synthesis), so their submodules are laid out on
+their own. These are ``btn_ctab_bank`` (one of the two identical banks, with
+six ``fakeram7_64x256``), ``btn_ctab_commit``, ``btn_enc_in``,
+``btn_enc_acc``, ``btn_enc_par`` and ``btn_enc_out``. The logic left in each
+unit has no run. With its submodules as black boxes the code table is still
+85,300 cells (``btn_ctab_own``). The encoder's own logic is 21,615 cells
+(``btn_enc_own``, its word RAM in registers at this size), but that run
+stopped in the flow's first OpenROAD step. The flow writes the RTL
+parameters on each black-box instance, and OpenROAD's Verilog reader
+rejects them (STA-0171). Each black box would also need a LEF and Liberty
+view of its part's layout before the parent could be placed, and the config
+does not build those. ``btn_core_own``, with the code rows moved into
+``btn_core_code``, is now 15,686 cells and 6 ``fakeram7_64x256``, and it
+stopped at the same point. ``btn_cnu_own`` is set up the same way and has
+not been run, so we expect it to stop there too.
 
 Size of the runs
 ----------------
@@ -172,13 +215,15 @@ Running
 
 Each run lands in ``build/pnr/unit`` under the name
 ``<unit>_<build>_z16``, with its wall-clock time in ``flow_<run>.time`` and
-its report in ``report_<run>_z16.log``. The flow runs with ``NUM_CORES=4``
-(``PNR_JOBS``).
+its report in ``report_<run>_z16.log``. The flow runs with ``NUM_CORES=3``
+(``PNR_JOBS``), and the target prints the run's wall-clock time and peak
+memory from the time file.
 
 ``syn/pnr/report.tcl`` runs in OpenROAD inside the flow's environment
 (``make run``). It loads the final database and its SPEF, prints the worst
 setup and hold slack at each corner, and then the cell and macro count, the
-area, the number of unrouted nets and the router's DRC count from
+area, the utilization (that area over the core area, fillers and tap cells
+left out), the number of unrouted nets and the router's DRC count from
 ``5_route_drc.rpt``. It fails on a missing file, a corner without paths, a
 DRC line it cannot parse, a negative slack, an unrouted net or a DRC
 violation.
@@ -187,10 +232,13 @@ Layout results
 --------------
 
 Every run below was made with ``make pnr-unit-<run>`` (one step of
-``make pnr``) at Z = 16, with four threads on a machine that other jobs kept
-at a load of 13 to 44 on eight cores. Slack is the worst over all paths at
-the corner, in ps. Utilization is the flow's effective figure after the
-floorplan.
+``make pnr``) at Z = 16 on a machine that other jobs kept at a load of 13 to
+44 on eight cores. The runs up to the second ``btn_lbuf`` used four threads
+and no hold margin, and the later runs three threads and the 25 ps margin.
+The figures come from ``syn/pnr/report.tcl`` and the run's time file. Slack
+is the worst over all paths at the corner, in ps. For a run that stopped
+before routing, the cells are those after synthesis and the utilization is
+the one the config sets.
 
 .. list-table::
    :header-rows: 1
@@ -202,104 +250,193 @@ floorplan.
      - WC setup / hold
      - BC setup / hold
      - DRC
-     - Run time
+     - Run time, peak memory
      - Result
    * - ``btn_gov`` (TRX)
      - 564
      - 0
-     - 41 %
+     - 46 %
      - 1,255.4 / 73.4
      - 1,639.6 / 0.3
      - 0
-     - 5 min 3 s
+     - 5 min 3 s, 1.3 GB
      - passed
-   * - ``btn_csr`` (TRX), die 90 um square
+   * - ``btn_csr`` (TRX), die 90 um square, second attempt
      - 9,939
      - 0
-     - 17 %
+     - 19 %
      - 798.9 / 54.8
      - 1,122.5 / -5.8
      - 0
-     - 52 min 3 s
-     - failed, hold at BC after routing
-   * - ``btn_stat`` (TRX), 40 %
+     - 52 min 3 s, 5.6 GB
+     - missed, hold at BC after routing
+   * - ``btn_stat`` (TRX), 40 %, first attempt
      - 25,559 after synthesis
      - 24
-     - 40 %
+     - 40 % (set)
      -
      -
      -
-     - 21 min
+     - 20 min 35 s, 0.8 GB
      - failed in CTS, no legal site for one clock buffer (DPL-0036)
-   * - ``btn_lbuf`` (TRX), two macro columns on a 160 x 320 um die
-     - 6,122 after synthesis
-     - 20
-     - 12 %
-     - no setup violation before hold repair
-     -
-     -
-     - 10 min
-     - failed in CTS, hold buffer limit after 3,035 buffers with -93 ps
-       left (RSZ-0060)
-   * - ``btn_core_turn``
-     - 573
-     - 0
-     - 42 %
-     - 922.4 / 56.0
-     - 1,345.5 / 1.9
-     - 0
-     - 27 min 29 s
-     - passed
-   * - ``btn_core_channel``
-     - 368
-     - 0
-     - 44 %
-     - 1,129.2 / 58.9
-     - 1,300.8 / 15.9
-     - 0
-     - 3 min 28 s
-     - passed
-   * - ``btn_core_map``
-     - 4,850
-     - 0
-     - 44 %
-     - 338.2 / 85.5
-     - 937.3 / 28.7
-     - 0
-     - 8 min 46 s
-     - passed
-   * - ``btn_lbuf`` (TRX), four macro columns on a 180 x 170 um die
+   * - ``btn_lbuf`` (TRX), four macro columns, second attempt
      - 11,432
      - 20
      - 22 %
      - 1,011.9 / 44.0
      - 1,505.0 / -10.0
      - 0
-     - 48 min 45 s
-     - failed, hold at BC after routing. Every net routed
+     - 48 min 45 s, 13.3 GB
+     - missed, hold at BC after routing
+   * - ``btn_core_turn``
+     - 573
+     - 0
+     - 41 %
+     - 922.4 / 56.0
+     - 1,345.5 / 1.9
+     - 0
+     - 27 min 29 s, 1.4 GB
+     - passed
+   * - ``btn_core_channel``, slot entry not yet registered
+     - 368
+     - 0
+     - 42 %
+     - 1,129.2 / 58.9
+     - 1,300.8 / 15.9
+     - 0
+     - 3 min 28 s, 1.3 GB
+     - passed
+   * - ``btn_core_map``
+     - 4,850
+     - 0
+     - 43 %
+     - 338.2 / 85.5
+     - 937.3 / 28.7
+     - 0
+     - 8 min 46 s, 1.8 GB
+     - passed
+   * - ``btn_stat`` (TRX), 30 %, density 0.45, second attempt
+     - 25,559 after synthesis
+     - 24
+     - 30 % (set)
+     -
+     -
+     -
+     - 15 min 56 s, 0.8 GB
+     - missed, failed in CTS, no legal site for four clock buffers (DPL-0036)
+   * - ``btn_rob`` (TRX), die 160 um square, four macro columns
+     - 32,467 after synthesis
+     - 12
+     - 36 % after global routing
+     -
+     -
+     -
+     - 46 min 13 s, 10.8 GB
+     - killed for memory in detailed route (10.8 GB), after CTS and global routing
+   * - ``btn_ctab_commit`` (TRX)
+     - 6,552
+     - 0
+     - 62 %
+     - 828.2 / 86.6
+     - 1,152.6 / 21.4
+     - 0
+     - 1 h 0 min 51 s, 2.4 GB
+     - passed. Stopped for 46 min 9 s of the run time while ``btn_rob`` ran
+   * - ``btn_core_code``
+     - 1,077
+     - 0
+     - 43 %
+     - 983.4 / 71.1
+     - 1,229.8 / 28.2
+     - 0
+     - 5 min 9 s, 1.5 GB
+     - passed
+   * - ``btn_core_read``, die 80 um square
+     - 2,700
+     - 0
+     - 6 %
+     - 739.0 / 120.1
+     - 1,087.8 / 49.0
+     - 0
+     - 9 min 10 s, 2.1 GB
+     - passed
+   * - ``btn_core_channel``, slot entry registered
+     - 428
+     - 0
+     - 46 %
+     - 1,487.0 / 46.5
+     - 1,748.1 / 29.3
+     - 0
+     - 3 min 28 s, 1.2 GB
+     - passed
+   * - ``btn_cnu_check``
+     - 3,027
+     - 0
+     - 43 %
+     - 797.1 / 70.3
+     - 1,307.8 / 25.8
+     - 0
+     - 11 min 10 s, 3.3 GB
+     - passed
+   * - ``btn_enc_out`` (TRX)
+     - 6,387
+     - 0
+     - 42 %
+     - 1,230.9 / 57.3
+     - 1,358.4 / 22.3
+     - 0
+     - 16 min 30 s, 2.9 GB
+     - passed
+   * - ``btn_core_col``, die 90 um square, slot entry registered
+     - 5,423
+     - 0
+     - 10 %
+     - 820.2 / 27.4
+     - 1,117.7 / 21.6
+     - 0
+     - 11 min 55 s, 4.5 GB
+     - passed
+   * - ``btn_core_lane``, die 60 um square
+     - 7,708
+     - 0
+     - 37 %
+     - 284.0 / 71.0
+     - 921.3 / 20.6
+     - 0
+     - 9 min 32 s, 3.1 GB
+     - passed
 
-The earlier layouts of the LLR buffer are described under floorplans. The
-first run of ``btn_csr``, at 40 % with 1,140 pins on a 51 um die, was
-stopped after 50 minutes in pin access before global routing. The second
-routed cleanly and met setup at both corners, but the hold repair before
-detailed routing left -5.8 ps at BC once the routed parasitics were read.
-Both ``btn_csr`` attempts are misses. The second floorplan of the LLR
-buffer cleared the congestion and passed CTS, and the run routed with no DRC
-violation, but it missed hold at BC by 10.0 ps after routing. With the CTS
-failure of the first floorplan these are its two attempts, so it is a miss
-too. The first run of ``btn_core_map`` and ``btn_core_read`` stopped in the
-flow's synthesis step, because the SDC referred to a clock port and a
-register that they do not have. A hold margin in the repair
-(``HOLD_SLACK_MARGIN``) is the next step for it, and for the units after
-it.
+The first run of ``btn_csr``, at 40 % with 1,140 pins on a 51 um die, was
+stopped after 50 minutes in pin access before global routing, and the first
+run of the LLR buffer failed in CTS on its two-column floorplan (both are
+described under floorplans). These were the first attempts of the two
+misses above. ``btn_stat`` failed in CTS on both floorplans, so it is a miss
+too. Its register files were packed along the die edges with gaps as wide as
+the halo, and CTS put clock buffers into the gaps. A third floorplan, with
+the macros stood in columns as for the ROB, is the next step. The first runs
+of ``btn_core_map`` and ``btn_core_read`` stopped in the flow's synthesis
+step, because the SDC referred to a clock port and a register that they do
+not have.
+
+``btn_rob`` placed its register files in columns, passed CTS and global
+routing, and was killed by the kernel for memory in detailed routing while
+the machine was shared. Its detailed routing had reached 9.9 GB at 40 % of
+the first iteration, so it must run alone, like ``btn_lbuf``. The global
+route result is kept. A second detailed route from it, to run under the
+shared lock with no other layout running, did not get the lock in time and
+was not made, so the run has no figures.
+
+Every run with the hold margin met hold at BC after routing, by at least
+20.6 ps (``btn_core_lane``). The column and channel modules were laid out
+again after their slot entry and move decisions were registered.
 
 Runs not made
 -------------
 
-These runs are set up in the config and listed in ``PNR_RUNS`` but have not
-been made, because the machine time ran out. ``btn_stat`` is listed with the
-floorplan of its second attempt. The sizes come from the flow's synthesis (``make pnr-unit-<run>`` stopped after ``synth``) where we have
-them.
+The runs below have not been made, because the machine time ran out. A run
+past about 20,000 cells, or one that may need more than 5 GB, needs the
+machine to itself, and those runs came last. The sizes come from the flow's
+synthesis (``make pnr-unit-<run>`` stopped after ``synth``).
 
 .. list-table::
    :header-rows: 1
@@ -308,57 +445,67 @@ them.
      - Cells after synthesis
      - Ports (bits)
      - Note
-   * - ``btn_stat`` (TRX), 30 %
-     - 25,559 and 24 macros
-     - 161
-     - second attempt
-   * - ``btn_rob`` (TRX)
-     - 32,467 and 12 ``fakeregfile_128x64``
-     - 947
-     -
-   * - ``btn_ctab``, ``btn_enc``, ``btn_disp`` (TRX)
-     - not synthesized
-     -
-     -
+   * - ``btn_disp`` (TRX)
+     - 10,760
+     - 5,838
+     - die 340 um square
    * - ``btn_ing`` (TRX)
-     - not synthesized
+     - 35,478
+     - 2,510
      -
-     - 149,933 at Z = 64 (``make synth-units``)
-   * - ``btn_disp``, ``btn_ing``, ``btn_lbuf``, ``btn_csr``, ``btn_stat``,
-       ``btn_rob`` (RX2)
-     - not synthesized
+   * - ``btn_disp`` (RX2)
+     - 13,320
+     - 5,838
+     - die 340 um square
+   * - ``btn_ing`` (RX2)
+     - 34,031
+     - 2,150
      -
+   * - ``btn_lbuf`` (RX2)
+     - 8,066 and 20 ``fakeregfile_64x64``
+     - 2,755
+     - four macro columns. The TRX run peaked at 13.3 GB
+   * - ``btn_csr`` (RX2)
+     - 8,567
+     - 1,140
+     - die 90 um square. The TRX run peaked at 5.6 GB
+   * - ``btn_stat`` (RX2)
+     - 26,942 and 24 ``fakeregfile_64x64``
+     - 161
+     - needs the floorplan that ``btn_stat`` lacks
+   * - ``btn_rob`` (RX2)
+     - 32,242 and 12 ``fakeregfile_128x64``
+     - 947
+     - four macro columns
+   * - ``btn_ctab_bank``
+     - 11,760 and 6 ``fakeram7_64x256``
+     - 1,606
+     - three macro columns
+   * - ``btn_enc_in``, ``btn_enc_acc``, ``btn_enc_par``
+     - 7,285, 14,817, 8,445
+     - 1,555, 1,049, 498
      -
-   * - ``btn_core_col``
-     - 4,556
-     - 1,412
-     -
-   * - ``btn_core_read``
-     - 1,589
-     - 1,293
-     -
-   * - ``btn_core_lane``
-     - 6,740
-     - 907
-     -
-   * - ``btn_cnu`` (whole)
-     - 41,538
-     - 3,862
-     - past 40,000, split into ``btn_cnu_check`` and ``btn_cnu_own``,
-       neither synthesized yet
+   * - ``btn_core_unload``
+     - 13,454
+     - 1,628
+     - die 140 um square
    * - ``btn_core_stage``
      - 19,708
      - 8,559
-     - will need a die sized for its pins, like ``btn_disp``
-   * - ``btn_core_unload``
-     - 12,972
-     - 1,628
+     - die 560 um square
+   * - ``btn_ctab_own``
+     - 85,300
+     - 4,013
+     - past 40,000 with its parts as black boxes, so it cannot be split
+       further as the RTL stands
+   * - ``btn_enc_own``, ``btn_core_own``
+     - 21,615, and 15,686 with 6 ``fakeram7_64x256``
+     - 2,242, 2,787
+     - stop in the first OpenROAD step (STA-0171), see above
+   * - ``btn_cnu_own``
+     - not synthesized
      -
-   * - ``btn_core_own``
-     - 56,858 and 6 ``fakeram7_64x256``
-     - 2,787
-     - past 40,000 with every submodule as a black box, so it cannot be
-       split further as the RTL stands. It is left out of ``PNR_RUNS``
+     - set up like ``btn_core_own``
 
 Gate level
 ----------

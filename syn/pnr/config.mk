@@ -20,6 +20,20 @@ params.btn_disp = -G Z=$(PNR_Z) -G BUILD=$(build_id) -G NUM_CORES=$(PNR_CORES)
 params.btn_rob = -G Z=$(PNR_Z) -G BUILD=$(build_id) -G NUM_CORES=$(PNR_CORES)
 params.btn_enc = -G Z=$(PNR_Z)
 
+# CODE TABLE AND ENCODER PARTS
+# btn_ctab (102,989 cells at Z = 16) and btn_enc (59,446) are past 40,000
+# cells, so each is laid out as its submodules and its own logic, which is
+# the unit with those submodules as black boxes. The two code-table banks
+# are the same module, so one is laid out.
+design.btn_ctab_own = btn_ctab
+blackbox.btn_ctab_own = btn_ctab_bank btn_ctab_commit
+params.btn_ctab_own = $(params.btn_ctab)
+design.btn_enc_own = btn_enc
+blackbox.btn_enc_own = btn_enc_in btn_enc_acc btn_enc_par btn_enc_out
+params.btn_enc_own = $(params.btn_enc)
+$(foreach part,btn_enc_in btn_enc_acc btn_enc_par btn_enc_out, \
+  $(eval params.$(part) = -G Z=$(PNR_Z)))
+
 # CORE PARTS
 # The core is the same in both builds, so its runs carry no build in their
 # names. Each datapath module is laid out once, as every instance is the same
@@ -56,6 +70,26 @@ core.btn_disp = 5 5 335 335
 die.btn_csr = 0 0 90 90
 core.btn_csr = 5 5 85 85
 
+# Units with many pins for their logic get dies with their pins on at most
+# 40 % of the edge slots (about ten a micron). The register block routed at
+# 31 %, and its pin access did not finish at 53 %. Pins: unload 1,628, load
+# stage 8,559, column 1,412, lane read 1,293, lane update 907, encoder input
+# 1,555 and accumulator 1,049.
+die.btn_core_unload = 0 0 140 140
+core.btn_core_unload = 5 5 135 135
+die.btn_core_stage = 0 0 560 560
+core.btn_core_stage = 5 5 555 555
+die.btn_core_col = 0 0 90 90
+core.btn_core_col = 5 5 85 85
+die.btn_core_read = 0 0 80 80
+core.btn_core_read = 5 5 75 75
+die.btn_core_lane = 0 0 60 60
+core.btn_core_lane = 5 5 55 55
+die.btn_enc_in = 0 0 100 100
+core.btn_enc_in = 5 5 95 95
+die.btn_enc_acc = 0 0 80 80
+core.btn_enc_acc = 5 5 75 75
+
 # The statistics unit's 24 register files left no legal site for a clock
 # buffer at 40 % (DPL-0036 in CTS).
 utilization.btn_stat = 30
@@ -68,6 +102,19 @@ die.btn_lbuf = 0 0 180 170
 core.btn_lbuf = 5 5 175 165
 macros.btn_lbuf = $(PNR_CONFIG_DIR)/macros.tcl
 
+# The default macro placer packed the statistics unit's register files along
+# the die edges with halo-wide gaps, and CTS put clock buffers into those gaps
+# (DPL-0036 at 40 % and again at 30 %). The ROB's 12 register files are stood
+# in the same four columns as the LLR buffer's before its first run.
+die.btn_rob = 0 0 160 160
+core.btn_rob = 5 5 155 155
+macros.btn_rob = $(PNR_CONFIG_DIR)/macros.tcl
+
+# A code-table bank has six fakeram7_64x256, stood in three of the columns
+die.btn_ctab_bank = 0 0 200 120
+core.btn_ctab_bank = 5 5 195 115
+macros.btn_ctab_bank = $(PNR_CONFIG_DIR)/macros.tcl
+
 export PLATFORM = asap7
 ifeq ($(PNR_UNIT),)
 export DESIGN_NAME = btn_$(PNR_BUILD)
@@ -78,7 +125,7 @@ export DESIGN_NAME = $(or $(design.$(PNR_UNIT)),$(PNR_UNIT))
 export DESIGN_NICKNAME = $(PNR_UNIT)_z$(PNR_Z)$(PNR_SUFFIX)
 params = $(params.$(PNR_UNIT))
 else
-export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NAME = $(or $(design.$(PNR_UNIT)),$(PNR_UNIT))
 export DESIGN_NICKNAME = $(PNR_UNIT)_$(PNR_BUILD)_z$(PNR_Z)
 params = $(params.$(PNR_UNIT))
 endif
@@ -119,3 +166,9 @@ else
 export CORE_UTILIZATION = $(or $(utilization.$(PNR_UNIT)),40)
 endif
 export PLACE_DENSITY = $(or $(density.$(PNR_UNIT)),0.5)
+
+# TIMING REPAIR
+# Hold is repaired to 25 ps past zero in CTS and after global routing. The
+# register block and the LLR buffer met hold on the global route estimate
+# and then missed it at BC by 5.8 and 10.0 ps on the routed parasitics.
+export HOLD_SLACK_MARGIN = 25
