@@ -342,15 +342,15 @@ the one the config sets.
      - 0
      - 1 h 0 min 51 s, 2.4 GB
      - passed. Stopped for 46 min 9 s of the run time while ``btn_rob`` ran
-   * - ``btn_core_code``
-     - 1,077
+   * - ``btn_core_code``, with its P0 selects registered
+     - 1,113
      - 0
-     - 43 %
-     - 983.4 / 71.1
-     - 1,229.8 / 28.2
+     - 42 %
+     - 1,323.8 / 45.8
+     - 1,677.0 / 27.4
      - 0
-     - 5 min 9 s, 1.5 GB
-     - passed
+     - 4 min 48 s, 1.3 GB
+     - passed (1,077 cells before the selects were registered, also passed)
    * - ``btn_core_read``, die 80 um square
      - 2,700
      - 0
