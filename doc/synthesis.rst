@@ -228,31 +228,31 @@ loaded machine.
      - Timing run
      - Make target
    * - ``btn_core`` at Z = 64, four slots
-     - 425.8 ps
-     - 2,444,093
+     - 646.6 ps
+     - 2,463,527
      - 24
-     - 339,441.3 um\ :sup:`2`
-     - 9 min 2 s, 1.0 GB (own logic)
-     - 14 min 11 s, 8.3 GB, of which 7 min 45 s waiting for free memory
+     - 341,055.0 um\ :sup:`2`
+     - 1 min 12 s, 0.7 GB (own logic)
+     - 5 min 41 s, 8.3 GB
      - ``make synth``
    * - ``btn_trx`` at Z = 64
      - 369.7 ps
      - 568,193 (8 core models)
      - 172, and 24 in each core
-     - 2,846,455.7 um\ :sup:`2` with the cores
-     - 48 s, 0.2 GB (glue)
-     - 1 min 2 s, 2.2 GB
+     - 2,859,365.3 um\ :sup:`2` with the cores
+     - 25 s, 0.2 GB (glue)
+     - 59 s, 2.2 GB
      - ``make synth``
    * - ``btn_rx2`` at Z = 64
      - 760.0 ps
      - 553,262 (8 core models)
      - 164, and 24 in each core
-     - 2,844,490.7 um\ :sup:`2` with the cores
-     - 51 s, 0.2 GB (glue)
-     - 1 min 11 s, 2.1 GB
+     - 2,857,400.3 um\ :sup:`2` with the cores
+     - 27 s, 0.2 GB (glue)
+     - 1 min 1 s, 2.1 GB
      - ``make synth``
 
-The core is one netlist of its own logic (138,782 cells) and seven module
+The core is one netlist of its own logic (92,456 cells) and eight module
 variants, each mapped once:
 
 .. list-table::
@@ -264,62 +264,69 @@ variants, each mapped once:
      - Area each (um\ :sup:`2`)
      - Slack alone
      - Synthesis
+   * - ``btn_core_code``
+     - 40
+     - 1,645
+     - 227.9
+     - 1,672.9 ps
+     - 9 s
    * - ``btn_core_col``
      - 40
      - 17,733
      - 2,404.0
      - 1,201.7 ps
-     - 39 s
+     - 22 s
    * - ``btn_core_channel``
      - 36
      - 1,692
      - 238.4
      - 1,733.8 ps
-     - 16 s
+     - 8 s
    * - ``btn_core_read``
      - 32
      - 12,895
      - 1,482.3
      - 1,142.2 ps
-     - 54 s
+     - 14 s
    * - ``btn_core_lane``
      - 32
      - 25,903
      - 3,048.6
      - 673.1 ps
-     - 2 min 17 s
+     - 38 s
    * - ``btn_cnu_check``
      - 64
      - 3,396
      - 350.4
      - 1,221.9 ps
-     - 23 s
+     - 14 s
    * - ``btn_core_map``
      - 1
      - 5,453
      - 581.3
      - 567.5 ps
-     - 1 min 15 s
+     - 22 s
    * - ``btn_core_unload``
      - 1
      - 70,952
      - 8,760.7
      - 975.8 ps
-     - 2 min 11 s
+     - 36 s
 
 Each module run took at most 0.6 GB, and its timing run alone at most
-0.4 GB. With the area script the whole core maps in about 17 minutes of
-synthesis on a loaded machine (9 min 2 s of it for the core's own logic),
-against an APP module that did not finish in ABC before the restructure.
+0.4 GB. With the area script the whole core maps in about 5 minutes of
+synthesis (1 min 12 s of it for the core's own logic), against an APP
+module that did not finish in ABC before the restructure. An earlier run of
+the same flow on a more loaded machine took 17 minutes.
 The timing run of the linked core holds 6.8 GB once the design is linked
 and timed, and reached 8.3 GB.
 
 The top is linked from 21,079 cells of glue, the unit netlists and eight
 core models. The top rows come from the link runs after the change to the
 LLR buffer read below, with the dispatcher and buffer netlists mapped again
-and the core model of the core row. Linked with the earlier core model (the
-core run at -606.5 ps), the tops gave the same worst slacks, with
-2,846,422.1 um\ :sup:`2` in TRX and 2,844,457.1 um\ :sup:`2` in RX2.
+and the core model of the core row. Linked with the two earlier core models
+(the core runs at -606.5 ps and at 425.8 ps, before the code rows left the
+core's own logic), the tops gave the same worst slacks.
 
 Before that change ``btn_trx`` missed the clock by 107.1 ps (568,312
 cells) and ``btn_rx2`` met it with 3.1 ps (553,404 cells), both on the
@@ -351,17 +358,24 @@ These nets still get their buffer trees only at placement, which has not
 been run at Z = 64. The worst hold path, from the ingress word into the
 tiles, has 54.9 ps in TRX and 55.4 ps in RX2 with ideal clocks.
 
-The core meets the clock with 425.8 ps, and every report of
-``syn/core/report.tcl`` was written. The worst path is in stage P0, from
-``phase_r[0]`` through the P0 slot select (249 loads on one ``BUFx2``,
-438.3 ps), a slot multiplexer of the core's own logic and ``btn_core_map``
-into ``p1_rotate_r``. The ten worst endpoints are all bits of
-``p1_rotate_r`` (425.8 ps to 443.4 ps). The other stages have P1 729.2 ps,
-P2 941.3 ps, P3 2,135.2 ps, P4 1,343.5 ps (lane write-back into ``app_r``),
-P4 control 1,094.5 ps (lane flips into ``state_r``) and the unload
-975.8 ps. The paths into the check-message banks have 1,141.6 ps and those
-out of them 764.2 ps. The rows of the tops above were timed with the core
-model from before this change.
+The core meets the clock with 646.6 ps, and every report of
+``syn/core/report.tcl`` was written. The worst endpoints are the P2
+magnitude registers of the lane modules (``o_p2_mag``), behind the reads of
+the check-message banks. The stages have P0 879.5 ps, P1 709.3 ps, P2
+941.3 ps, P3 2,100.0 ps, P4 1,343.5 ps (lane write-back into ``app_r``), P4
+control 994.3 ps (lane flips into ``state_r``) and the unload 975.8 ps. The
+paths into the check-message banks have 1,109.8 ps.
+
+The code rows of every slot (mask bit and shift of each block column) left
+the core's own logic for the 40 ``btn_core_code`` modules, which took the
+own logic from 138,782 to 92,456 cells at Z = 64. The first version read
+its row with the core's current P0 slot and row, so ``phase_r`` drove 289
+loads from one ``BUFx2`` (714.8 ps) and the row select of every code module
+followed, and P0 missed by 201.1 ps. Each code module now registers the slot
+and row of the next cycle's P0 itself (the core forms them from
+``row_nxt``), as the column modules do with the entry and move decisions.
+Before that, with the code rows still in the core, the worst path was the
+same P0 select at 425.8 ps.
 
 Before the decision copies, the core missed the clock by 606.5 ps in two
 paths of the same kind. From ``u_turn.count_r[1]`` the net
