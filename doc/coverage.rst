@@ -248,6 +248,11 @@ by CPU time on eight cores, so we expect about three minutes more wall time.
 Results
 -------
 
+The latest verdict of ``make coverage``, within a ``.ci/run`` on two CPUs,
+is 601 of 601 line points and 816 of 816 branch points after the
+exclusions, with all 29 cover points hit. The table below is from an
+earlier, fuller report of the same kind, made when the RTL had fewer points.
+
 We ran the Z = 16 coverage builds of every suite and their test lists on
 this machine (109 top-level tests, 16 core sets, 7 encoder sets and 12
 statistics and register runs, every one passed) and then ``make coverage``.
