@@ -405,6 +405,15 @@ the one the config sets.
      - 0
      - 9 min 32 s, 3.1 GB
      - passed
+   * - ``btn_core_unload``, die 140 um square
+     - 15,582
+     - 0
+     - 12 %
+     - 859.7 / 59.6
+     - 1,710.4 / 6.8
+     - 0
+     - 33 min 8 s, 9.4 GB
+     - passed
 
 The first run of ``btn_csr``, at 40 % with 1,140 pins on a 51 um die, was
 stopped after 50 minutes in pin access before global routing, and the first
@@ -421,10 +430,12 @@ not have.
 ``btn_rob`` placed its register files in columns, passed CTS and global
 routing, and was killed by the kernel for memory in detailed routing while
 the machine was shared. Its detailed routing had reached 9.9 GB at 40 % of
-the first iteration, so it must run alone, like ``btn_lbuf``. The global
-route result is kept. A second detailed route from it, to run under the
-shared lock with no other layout running, did not get the lock in time and
-was not made, so the run has no figures.
+the first iteration, so it must run alone, like ``btn_lbuf``. A second
+detailed route was not made, so the run has no figures.
+
+``btn_disp`` (TRX) failed in CTS in its first attempt (RSZ-0060, the
+buffer limit). Hold repair inserted 5,382 buffers on its 340 um die and
+left ``head_frame_r`` at -3.0 ps, on paths from its input ports.
 
 Every run with the hold margin met hold at BC after routing, by at least
 20.6 ps (``btn_core_lane``). The column and channel modules were laid out
@@ -445,10 +456,6 @@ synthesis (``make pnr-unit-<run>`` stopped after ``synth``).
      - Cells after synthesis
      - Ports (bits)
      - Note
-   * - ``btn_disp`` (TRX)
-     - 10,760
-     - 5,838
-     - die 340 um square
    * - ``btn_ing`` (TRX)
      - 35,478
      - 2,510
@@ -485,10 +492,6 @@ synthesis (``make pnr-unit-<run>`` stopped after ``synth``).
      - 7,285, 14,817, 8,445
      - 1,555, 1,049, 498
      -
-   * - ``btn_core_unload``
-     - 13,454
-     - 1,628
-     - die 140 um square
    * - ``btn_core_stage``
      - 19,708
      - 8,559
