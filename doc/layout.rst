@@ -387,6 +387,15 @@ the one the config sets.
      - 0
      - 16 min 30 s, 2.9 GB
      - passed
+   * - ``btn_enc_acc`` (TRX), die 80 um square
+     - 15,175
+     - 0
+     - 36 %
+     - 681.2 / 58.8
+     - 1,097.4 / 25.6
+     - 0
+     - 26 min 57 s, 5.2 GB
+     - passed
    * - ``btn_core_col``, die 90 um square, slot entry registered
      - 5,423
      - 0
@@ -488,9 +497,9 @@ synthesis (``make pnr-unit-<run>`` stopped after ``synth``).
      - 11,760 and 6 ``fakeram7_64x256``
      - 1,606
      - three macro columns
-   * - ``btn_enc_in``, ``btn_enc_acc``, ``btn_enc_par``
-     - 7,285, 14,817, 8,445
-     - 1,555, 1,049, 498
+   * - ``btn_enc_in``, ``btn_enc_par``
+     - 7,285, 8,445
+     - 1,555, 498
      -
    * - ``btn_core_stage``
      - 19,708
