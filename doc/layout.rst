@@ -446,8 +446,8 @@ detailed route was not made, so the run has no figures.
 buffer limit). Hold repair inserted 5,382 buffers on its 340 um die and
 left ``head_frame_r`` at -3.0 ps, on paths from its input ports.
 
-Every run with the hold margin met hold at BC after routing, by at least
-20.6 ps (``btn_core_lane``). The column and channel modules were laid out
+Every routed run with the hold margin met hold at BC, by at least 6.8 ps
+(``btn_core_unload``). The column and channel modules were laid out
 again after their slot entry and move decisions were registered.
 
 Runs not made
