@@ -396,6 +396,15 @@ the one the config sets.
      - 0
      - 26 min 57 s, 5.2 GB
      - passed
+   * - ``btn_enc_par`` (TRX)
+     - 8,979
+     - 0
+     - 43 %
+     - 1,335.6 / 62.3
+     - 1,672.7 / 21.7
+     - 0
+     - 15 min 56 s, 3.3 GB
+     - passed
    * - ``btn_core_col``, die 90 um square, slot entry registered
      - 5,423
      - 0
@@ -497,10 +506,10 @@ synthesis (``make pnr-unit-<run>`` stopped after ``synth``).
      - 11,760 and 6 ``fakeram7_64x256``
      - 1,606
      - three macro columns
-   * - ``btn_enc_in``, ``btn_enc_par``
-     - 7,285, 8,445
-     - 1,555, 498
-     -
+   * - ``btn_enc_in``
+     - 7,285
+     - 1,555
+     - die 100 um square
    * - ``btn_core_stage``
      - 19,708
      - 8,559
