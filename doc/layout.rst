@@ -405,6 +405,15 @@ the one the config sets.
      - 0
      - 15 min 56 s, 3.3 GB
      - passed
+   * - ``btn_enc_in`` (TRX), die 100 um square
+     - 7,753
+     - 0
+     - 13 %
+     - 166.7 / 66.3
+     - 1,005.5 / 21.8
+     - 0
+     - 15 min 47 s, 4.7 GB
+     - passed
    * - ``btn_core_col``, die 90 um square, slot entry registered
      - 5,423
      - 0
@@ -505,11 +514,8 @@ synthesis (``make pnr-unit-<run>`` stopped after ``synth``).
    * - ``btn_ctab_bank``
      - 11,760 and 6 ``fakeram7_64x256``
      - 1,606
-     - three macro columns
-   * - ``btn_enc_in``
-     - 7,285
-     - 1,555
-     - die 100 um square
+     - three macro columns. A first run was still in detailed routing
+       (7.2 GB) when these figures were written
    * - ``btn_core_stage``
      - 19,708
      - 8,559
