@@ -361,6 +361,12 @@ def run_test(name, test, row, args):
     return "timeout" if code is None else "killed" if code else "survived"
 
 
+def base_of(row):
+    """The suite and configuration whose baseline a row's kill depends on."""
+    suite, config, *_ = row["test"].split(":")
+    return None if suite == "eqy" else f"{suite}:{config}"
+
+
 def timed(name, test, row, args):
     start = time.time()
     verdict = run_test(name, test, row, args)
@@ -384,9 +390,8 @@ def run(args):
     # there turns its rows' kills into baseline failures
     bases = {}
     for row in rows:
-        suite, config, *rest = row["test"].split(":")
-        if suite != "eqy":
-            bases.setdefault(f"{suite}:{config}", set()).update(rest[0].split("+"))
+        if base_of(row):
+            bases.setdefault(base_of(row), set()).update(row["test"].split(":")[2].split("+"))
     bases = {key: f"{key}:{'+'.join(sorted(names))}" for key, names in bases.items()}
     problems = []
     for suite, (folder, _) in VECTORS.items():
@@ -404,10 +409,6 @@ def run(args):
     # The baselines go first and fill the compiler cache for the rows. A row is
     # queued only when its baseline has finished, because a row built beside
     # its baseline finds nothing in the cache and compiles the whole bench.
-    def base_of(row):
-        suite, config, *_ = row["test"].split(":")
-        return None if suite == "eqy" else f"{suite}:{config}"
-
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         base_jobs = {key: pool.submit(timed, "base_" + key.replace(":", "_"), test, None, args)
                      for key, test in bases.items()}
@@ -429,8 +430,7 @@ def run(args):
         print(f"baseline {bases[key]}: {state}")
     counts = {}
     for row, verdict, seconds in results:
-        suite, config, *rest = row["test"].split(":")
-        if verdict == "killed" and base.get(f"{suite}:{config}") != "survived":
+        if verdict == "killed" and base.get(base_of(row)) != "survived":
             verdict = "baseline"
         if verdict in ("survived", "unproved") and row["waiver"].strip():
             verdict = "waived"
