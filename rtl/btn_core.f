@@ -7,6 +7,7 @@ btn_cnu_check.sv
 btn_cnu.sv
 btn_core_map.sv
 btn_core_code.sv
+btn_core_decision.sv
 btn_core_col.sv
 btn_core_channel.sv
 btn_core_read.sv

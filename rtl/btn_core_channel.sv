@@ -18,37 +18,34 @@ module btn_core_channel #(
 );
 
   // DECISION COPIES
-  // Registered here for the same reason as in btn_core_col.
-  logic              enter_en_r;
-  logic [SLOT_W-1:0] enter_slot_r;
-  logic [SLOT_W-1:0] move_slot_r;
+  logic              enter_en;
+  logic [SLOT_W-1:0] enter_slot;
+  logic [SLOT_W-1:0] move_slot;
 
-  (* keep *)
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      enter_en_r <= 1'b0;
-    end else begin
-      enter_en_r <= i_enter_en;
-    end
-  end
-
-  (* keep *)
-  always_ff @(posedge i_clk) begin
-    enter_slot_r <= i_enter_slot;
-    move_slot_r  <= i_move_slot;
-  end
+  btn_core_decision #(
+      .SLOTS(SLOTS)
+  ) u_decision (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_enter_en  (i_enter_en),
+      .i_enter_slot(i_enter_slot),
+      .i_move_slot (i_move_slot),
+      .o_enter_en  (enter_en),
+      .o_enter_slot(enter_slot),
+      .o_move_slot (move_slot)
+  );
 
   // STORAGE
   logic [SLOTS-1:0][Z-1:0] channel_r;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     always_ff @(posedge i_clk) begin
-      if (enter_en_r && enter_slot_r == SLOT_W'(slot)) begin
+      if (enter_en && enter_slot == SLOT_W'(slot)) begin
         channel_r[slot] <= i_enter_hard;
       end
     end
   end
 
-  assign o_move_channel = channel_r[move_slot_r];
+  assign o_move_channel = channel_r[move_slot];
 
 endmodule

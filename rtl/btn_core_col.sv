@@ -45,34 +45,29 @@ module btn_core_col
   typedef logic [Z-1:0][APP_W-1:0] app_col_t;
 
   // DECISION COPIES
-  // Every column registers the entry and move decisions itself, so each
-  // decision net of the core drives one flop here and not the whole column.
   // The entry is written one cycle after the decision, and the moved slot is
-  // read one cycle after it. The copies are kept, because a flat run would
-  // merge them back into one net.
-  logic              enter_en_r;
-  logic [SLOT_W-1:0] enter_slot_r;
-  logic [SLOT_W-1:0] move_slot_r;
+  // read one cycle after it.
+  logic              enter_en;
+  logic [SLOT_W-1:0] enter_slot;
+  logic [SLOT_W-1:0] move_slot;
   logic [ SLOTS-1:0] entering;
 
-  (* keep *)
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      enter_en_r <= 1'b0;
-    end else begin
-      enter_en_r <= i_enter_en;
-    end
-  end
-
-  (* keep *)
-  always_ff @(posedge i_clk) begin
-    enter_slot_r <= i_enter_slot;
-    move_slot_r  <= i_move_slot;
-  end
+  btn_core_decision #(
+      .SLOTS(SLOTS)
+  ) u_decision (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_enter_en  (i_enter_en),
+      .i_enter_slot(i_enter_slot),
+      .i_move_slot (i_move_slot),
+      .o_enter_en  (enter_en),
+      .o_enter_slot(enter_slot),
+      .o_move_slot (move_slot)
+  );
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      entering[slot] = enter_en_r && enter_slot_r == SLOT_W'(slot);
+      entering[slot] = enter_en && enter_slot == SLOT_W'(slot);
     end
   end
 
@@ -131,8 +126,8 @@ module btn_core_col
   // before it is written.
   assign o_record      = entering[i_record_slot] ? '0 : record_r[i_record_slot];
   assign o_read_app    = app_r[i_read_slot];
-  assign o_move_hard   = app_hard[move_slot_r];
-  assign o_move_record = record_r[move_slot_r];
+  assign o_move_hard   = app_hard[move_slot];
+  assign o_move_record = record_r[move_slot];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
