@@ -684,9 +684,6 @@ module btn_disp
   a_read_pair_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_lbuf_rd_en |-> (o_lbuf_rd_pair <= LAST_BEAT));
-  a_free_last_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_lbuf_free |-> prev_read_r && (prev_pair_r == LAST_BEAT) && (prev_slot_r == o_lbuf_free_slot));
   a_load_one_core :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_load_valid));
   a_load_beats :

@@ -2,7 +2,8 @@ bind btn_top btn_top_sva #(
     .NUM_PORTS(NUM_PORTS),
     .NUM_CORES(NUM_CORES),
     .SLOTS(SLOTS),
-    .LATENCY(UNLOAD_LATENCY + UNLOAD_STAGES)
+    .LATENCY(UNLOAD_LATENCY + UNLOAD_STAGES),
+    .LBUF_SLOTS(LBUF_SLOTS)
 ) u_top_sva (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -12,6 +13,10 @@ bind btn_top btn_top_sva #(
     .i_rob_alloc(rob_alloc),
     .i_rob_alloc_info(rob_alloc_info),
     .i_rob_alloc_tag(rob_alloc_tag),
+    .i_lbuf_read_en(u_lbuf.even_rd_en_r),
+    .i_lbuf_read_addr(u_lbuf.even_rd_addr_r),
+    .i_lbuf_free(u_lbuf.i_free),
+    .i_lbuf_free_slot(u_lbuf.i_free_slot),
     .i_row_rd_en(row_rd_en),
     .i_row_rd_bank(row_rd_bank),
     .i_core_park(core_park),

@@ -5,7 +5,10 @@ module btn_top_sva
     parameter int NUM_PORTS = 1,
     parameter int NUM_CORES = 8,
     parameter int SLOTS = 4,
-    parameter int LATENCY = UNLOAD_LATENCY  // unload start to first beat at the ROB
+    parameter int LATENCY = UNLOAD_LATENCY,  // unload start to first beat at the ROB
+    parameter int LBUF_SLOTS = 16,
+    localparam int LBUF_SLOT_W = $clog2(LBUF_SLOTS),
+    localparam int LBUF_EVEN_W = $clog2(LBUF_SLOTS * 3)
 ) (
     input logic                                             i_clk,
     input logic                                             i_rst_n,
@@ -15,6 +18,10 @@ module btn_top_sva
     input logic                                             i_rob_alloc,
     input rob_alloc_t                                       i_rob_alloc_info,
     input logic           [      TAG_W-1:0]                 i_rob_alloc_tag,
+    input logic                                             i_lbuf_read_en,
+    input logic           [LBUF_EVEN_W-1:0]                 i_lbuf_read_addr,
+    input logic                                             i_lbuf_free,
+    input logic           [LBUF_SLOT_W-1:0]                 i_lbuf_free_slot,
     input logic                                             i_row_rd_en,
     input logic                                             i_row_rd_bank,
     input logic           [  NUM_CORES-1:0]                 i_core_park,
@@ -111,6 +118,16 @@ module btn_top_sva
     release_bank_r <= tag_bank_r[complete_tag];
   end
 
+  // LLR BUFFER RELEASE
+  // The buffer's even bank holds words 0, 2 and 4 of a slot at slot * 3 to
+  // slot * 3 + 2, so a registered read of that bank at slot * 3 + 2 is the
+  // read of the frame's last word.
+  logic                   last_word_read;
+  logic [LBUF_SLOT_W-1:0] last_word_slot;
+
+  assign last_word_read = i_lbuf_read_en && (32'(i_lbuf_read_addr) % 3 == 2);
+  assign last_word_slot = LBUF_SLOT_W'(32'(i_lbuf_read_addr) / 3);
+
   // LOAD STAGES
   // A core's stage counts as loaded from its first beat until its stage flag
   // falls.
@@ -183,6 +200,10 @@ module btn_top_sva
     i_rob_alloc |-> (alloc_ptr_r[alloc_stream] != accept_ptr_r[alloc_stream])
       && (i_rob_alloc_info.entry == record_entry_r[alloc_stream][alloc_ptr_r[alloc_stream]])
       && (i_rob_alloc_info.bank == record_bank_r[alloc_stream][alloc_ptr_r[alloc_stream]]));
+
+  a_free_last_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_lbuf_free == last_word_read && (!i_lbuf_free || (i_lbuf_free_slot == last_word_slot)));
 
   a_row_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
