@@ -74,7 +74,7 @@ core.btn_csr = 5 5 85 85
 # 40 % of the edge slots (about ten a micron). The register block routed at
 # 31 %, and its pin access did not finish at 53 %. Pins: unload 1,628, load
 # stage 8,559, column 1,412, lane read 1,293, lane update 907, encoder input
-# 1,555 and accumulator 1,049.
+# 1,555, accumulator 1,049 and the core's own logic 5,351.
 die.btn_core_unload = 0 0 140 140
 core.btn_core_unload = 5 5 135 135
 die.btn_core_stage = 0 0 560 560
@@ -85,10 +85,18 @@ die.btn_core_read = 0 0 80 80
 core.btn_core_read = 5 5 75 75
 die.btn_core_lane = 0 0 60 60
 core.btn_core_lane = 5 5 55 55
+die.btn_core_own = 0 0 340 340
+core.btn_core_own = 5 5 335 335
 die.btn_enc_in = 0 0 100 100
 core.btn_enc_in = 5 5 95 95
 die.btn_enc_acc = 0 0 80 80
 core.btn_enc_acc = 5 5 75 75
+
+# The check-node unit's own logic is its valid and offset registers, about 60
+# cells behind 8 pins. A 40 % die would be a few microns wide, so it gets a
+# fixed die that holds the power grid.
+die.btn_cnu_own = 0 0 30 30
+core.btn_cnu_own = 5 5 25 25
 
 # The statistics unit's 24 register files left no legal site for a clock
 # buffer at 40 % (DPL-0036 in CTS).
@@ -142,6 +150,11 @@ export ADDER_MAP_FILE =
 # PNR_BLACKBOX = btn_core leaves the cores out, for the run of the rest of
 # the top
 export SYNTH_BLACKBOXES = $(strip $(PNR_BLACKBOX) $(blackbox.$(PNR_UNIT)))
+
+# A run with black-box parts lays out the unit's own logic alone. evert.tcl
+# turns the black-box pins into ports, which are timed by the SDC's port
+# delays like those of any other unit.
+export SYNTH_CANONICALIZE_TCL = $(if $(blackbox.$(PNR_UNIT)),$(PNR_CONFIG_DIR)/evert.tcl)
 
 # MACROS
 # LLR buffer and ROB (fakeregfile), code tables and check messages (fakeram7)
