@@ -92,7 +92,7 @@ core.btn_enc_in = 5 5 95 95
 die.btn_enc_acc = 0 0 80 80
 core.btn_enc_acc = 5 5 75 75
 
-# The check-node unit's own logic is its valid and offset registers, about 60
+# The check-node unit's own logic is its valid and offset registers, nine
 # cells behind 8 pins. A 40 % die would be a few microns wide, so it gets a
 # fixed die that holds the power grid.
 die.btn_cnu_own = 0 0 30 30
