@@ -674,6 +674,33 @@ h(j, j - 1) of every row of each code. An encoder read of bank b, code n and
 group g returns the masks and shifts of the group and the code's staircase in
 the next cycle. The decoder and the encoder never share a read port.
 
+The block masks are held in flops, in a module of their own beside each
+bank's RAMs. The two banks are built from the same two modules with the same
+parameters, so each module is laid out once. ``btn_ctab`` keeps the register
+sequence, the write checks, the code settings and the open bank.
+
+=====================  =========  =============================================
+Module                 Instances  Contents
+=====================  =========  =============================================
+``btn_ctab_bank``      2          Decoder, encoder and staircase copies of the
+                                  shifts of one bank in RAM
+``btn_ctab_mask``      2          Block masks of one bank (3,200 flops for
+                                  eight codes), the clear of a code on a CODE
+                                  write, the block write of CT_DATA and three
+                                  registered reads
+``btn_ctab_commit``    1          Active MCS maps, commit landing and the
+                                  reference count of each bank
+=====================  =========  =============================================
+
+Each mask read takes one cycle, as the RAM reads do, so the masks and the
+shifts of a read arrive together:
+
+- the decoder read gives four rows of one code,
+- the encoder read gives eight columns of every row of one code,
+- the register read gives one row for the write checks and CT_DATA reads.
+  It is made in the first cycle of every code-table request in both banks,
+  and the open bank's row is used.
+
 Input timing
 ~~~~~~~~~~~~
 

@@ -104,14 +104,12 @@ module btn_ctab
   } req_e;
 
   // STATE
-  logic      [NUM_BANKS-1:0]                              open_r;
-  logic      [NUM_BANKS-1:0]                              open_nxt;
-  logic                                                   open_bank;
-  logic                                                   any_open;
-  code_cfg_t [NUM_BANKS-1:0][NUM_CODES-1:0]               cfg_r;
-  code_cfg_t [NUM_BANKS-1:0][NUM_CODES-1:0]               cfg_nxt;
-  col_mask_t [NUM_BANKS-1:0][NUM_CODES-1:0][MAX_ROWS-1:0] mask_r;
-  col_mask_t [NUM_BANKS-1:0][NUM_CODES-1:0][MAX_ROWS-1:0] mask_nxt;
+  logic      [NUM_BANKS-1:0]                open_r;
+  logic      [NUM_BANKS-1:0]                open_nxt;
+  logic                                     open_bank;
+  logic                                     any_open;
+  code_cfg_t [NUM_BANKS-1:0][NUM_CODES-1:0] cfg_r;
+  code_cfg_t [NUM_BANKS-1:0][NUM_CODES-1:0] cfg_nxt;
 
   assign any_open  = |open_r;
   assign open_bank = open_r[1];
@@ -210,7 +208,7 @@ module btn_ctab
   logic                       range_err_r;
   logic                       stream_r;
   logic      [   ENTRY_W-1:0] entry_r;
-  col_mask_t                  row_mask_r;
+  col_mask_t                  row_mask;
   logic                       err_r;
   logic      [          31:0] rdata_r;
   logic                       start;
@@ -245,12 +243,15 @@ module btn_ctab
       range_err_r <= addr_range_err;
       stream_r    <= i_reg_addr[MCS_STREAM_BIT];
       entry_r     <= i_reg_addr[MCS_ENTRY_LSB+:ENTRY_W];
-      row_mask_r  <= '0;
-      if (!addr_range_err) begin
-        row_mask_r <= mask_r[open_bank][CODE_IDX_W'(addr_code)][addr_row];
-      end
     end
   end
+
+  // Mask row of the open bank
+  logic                      mask_rd;
+  col_mask_t [NUM_BANKS-1:0] bank_reg_mask;
+
+  assign mask_rd  = start && !addr_range_err;
+  assign row_mask = range_err_r ? '0 : bank_reg_mask[open_bank];
 
   // SHIFT ACCESS TO THE OPEN BANK
   logic                              shift_rd;
@@ -291,7 +292,7 @@ module btn_ctab
   always_comb begin
     row_blocks = '0;
     for (int c = 0; c < NUM_COLS; c++) begin
-      row_blocks = row_blocks + MASK_COUNT_W'(row_mask_r[c]);
+      row_blocks = row_blocks + MASK_COUNT_W'(row_mask[c]);
     end
   end
 
@@ -381,14 +382,14 @@ module btn_ctab
       end
 
       REQ_CT_DATA: begin
-        check_rdata = row_mask_r[col_r] ? 32'(open_shift) : 32'(SHIFT_NONE);
+        check_rdata = row_mask[col_r] ? 32'(open_shift) : 32'(SHIFT_NONE);
         check_err   = range_err_r || !any_open || !code_sel.valid || (32'(row_r) >= 32'(rows));
         if (write_r) begin
           check_err = check_err || reserved_err;
           if (shift_block) begin
             check_err = check_err
                       || (32'(wdata[CT_DATA_W-1:0]) >= Z)
-                      || (!row_mask_r[col_r] && (32'(row_blocks) >= MAX_ROW_BLOCKS))
+                      || (!row_mask[col_r] && (32'(row_blocks) >= MAX_ROW_BLOCKS))
                       || staircase_err;
           end
         end
@@ -451,14 +452,13 @@ module btn_ctab
     end
   end
 
-  // CODE SETTINGS AND BLOCK MASKS
+  // CODE SETTINGS
   logic [ROWS_W-1:0] new_rows;
 
   assign new_rows = wdata[CODE_ROWS_LSB+:ROWS_W];
 
   always_comb begin
-    cfg_nxt  = cfg_r;
-    mask_nxt = mask_r;
+    cfg_nxt = cfg_r;
     if (apply) begin
       case (kind_r)
         REQ_CODE_CFG: begin
@@ -469,7 +469,6 @@ module btn_ctab
             cfg_nxt[open_bank][code_r].order[layer] =
                 (32'(layer) < 32'(new_rows)) ? LAYER_W'(layer) : '0;
           end
-          mask_nxt[open_bank][code_r] = '0;
         end
 
         REQ_ORDER_LO: begin
@@ -489,10 +488,6 @@ module btn_ctab
           end
         end
 
-        REQ_CT_DATA: begin
-          mask_nxt[open_bank][code_r][row_r][col_r] = shift_block;
-        end
-
         default: ;
       endcase
     end
@@ -500,11 +495,9 @@ module btn_ctab
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cfg_r  <= '0;
-      mask_r <= '0;
+      cfg_r <= '0;
     end else begin
-      cfg_r  <= cfg_nxt;
-      mask_r <= mask_nxt;
+      cfg_r <= cfg_nxt;
     end
   end
 
@@ -517,14 +510,20 @@ module btn_ctab
     end
   end
 
-  // BANK RAMS
+  // BANK RAMS AND BLOCK MASKS
+  // The masks are flops beside each bank's RAMs, and their reads are
+  // registered so that they line up with the RAM word.
   logic                                                                          shift_write;
+  logic                                                                          mask_clear;
   row_shift_t [NUM_BANKS-1:0][ROWS_PER_BEAT-1:0]                                 bank_row_shift;
   logic       [NUM_BANKS-1:0][     MAX_ROWS-1:0][COLS_PER_WORD-1:0][SHIFT_W-1:0] bank_enc_shift;
   logic       [NUM_BANKS-1:0][     MAX_ROWS-1:0][      SHIFT_W-1:0]              bank_enc_diag;
   logic       [NUM_BANKS-1:0][     MAX_ROWS-1:0][      SHIFT_W-1:0]              bank_enc_sub;
+  col_mask_t  [NUM_BANKS-1:0][ROWS_PER_BEAT-1:0]                                 bank_row_mask;
+  logic       [NUM_BANKS-1:0][     MAX_ROWS-1:0][COLS_PER_WORD-1:0]              bank_enc_mask;
 
   assign shift_write = apply && (kind_r == REQ_CT_DATA);
+  assign mask_clear  = apply && (kind_r == REQ_CODE_CFG);
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     btn_ctab_bank #(
@@ -551,52 +550,54 @@ module btn_ctab
         .i_reg_shift   (shift_wdata),
         .o_reg_shift   (bank_reg_shift[b])
     );
+
+    btn_ctab_mask #(
+        .NUM_CODES(NUM_CODES)
+    ) u_mask (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_clear       (mask_clear && open_r[b]),
+        .i_write       (shift_write && open_r[b]),
+        .i_wr_code     (CODE_W'(code_r)),
+        .i_wr_row      (row_r),
+        .i_wr_col      (col_r),
+        .i_wr_block    (shift_block),
+        .i_reg_rd_en   (mask_rd),
+        .i_reg_code    (CODE_W'(addr_code)),
+        .i_reg_row     (addr_row),
+        .o_reg_mask    (bank_reg_mask[b]),
+        .i_row_rd_en   (i_row_rd_en && (32'(i_row_rd_bank) == b)),
+        .i_row_rd_code (i_row_rd_code),
+        .i_row_rd_group(i_row_rd_group),
+        .o_row_rd_mask (bank_row_mask[b]),
+        .i_enc_rd_en   (i_enc_rd_en && (32'(i_enc_rd_bank) == b)),
+        .i_enc_rd_code (i_enc_rd_code),
+        .i_enc_rd_group(i_enc_rd_group),
+        .o_enc_rd_mask (bank_enc_mask[b])
+    );
   end
 
   // DATA PATH READS
-  // Masks come from the flops and are registered to line up with the RAM word.
-  // Rows past the last row of the table read as empty.
-  logic                                             row_bank_r;
-  col_mask_t [ROWS_PER_BEAT-1:0]                    row_mask_out_r;
-  logic                                             enc_bank_r;
-  logic      [     MAX_ROWS-1:0][COLS_PER_WORD-1:0] enc_mask_out_r;
+  logic row_bank_r;
+  logic enc_bank_r;
 
   always_ff @(posedge i_clk) begin
     if (i_row_rd_en) begin
       row_bank_r <= i_row_rd_bank;
-      for (int k = 0; k < ROWS_PER_BEAT; k++) begin
-        row_mask_out_r[k] <= '0;
-        if ((32'(i_row_rd_group) * ROWS_PER_BEAT + k < MAX_ROWS)
-            && (32'(i_row_rd_code) < NUM_CODES)) begin
-          row_mask_out_r[k] <= mask_r[i_row_rd_bank][CODE_IDX_W'(i_row_rd_code)]
-                                     [ROW_W'(32'(i_row_rd_group) * ROWS_PER_BEAT + k)];
-        end
-      end
     end
-  end
-
-  always_ff @(posedge i_clk) begin
     if (i_enc_rd_en) begin
       enc_bank_r <= i_enc_rd_bank;
-      for (int r = 0; r < MAX_ROWS; r++) begin
-        enc_mask_out_r[r] <= '0;
-        if ((32'(i_enc_rd_group) < NUM_COLS / COLS_PER_WORD)
-            && (32'(i_enc_rd_code) < NUM_CODES)) begin
-          enc_mask_out_r[r] <= mask_r[i_enc_rd_bank][CODE_IDX_W'(i_enc_rd_code)][r]
-                                     [COL_W'(32'(i_enc_rd_group) * COLS_PER_WORD)+:COLS_PER_WORD];
-        end
-      end
     end
   end
 
   always_comb begin
     for (int k = 0; k < ROWS_PER_BEAT; k++) begin
-      o_row_rd_rows[k].mask  = row_mask_out_r[k];
+      o_row_rd_rows[k].mask  = bank_row_mask[row_bank_r][k];
       o_row_rd_rows[k].shift = bank_row_shift[row_bank_r][k];
     end
   end
 
-  assign o_enc_rd_mask  = enc_mask_out_r;
+  assign o_enc_rd_mask  = bank_enc_mask[enc_bank_r];
   assign o_enc_rd_shift = bank_enc_shift[enc_bank_r];
   assign o_enc_rd_diag  = bank_enc_diag[enc_bank_r];
   assign o_enc_rd_sub   = bank_enc_sub[enc_bank_r];

@@ -13,6 +13,7 @@ btn_stat_rmw.sv
 btn_stat.sv
 btn_ctab_bank.sv
 btn_ctab_commit.sv
+btn_ctab_mask.sv
 btn_ctab.sv
 btn_ing_shift.sv
 btn_ing_align.sv

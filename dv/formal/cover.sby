@@ -32,9 +32,9 @@ rob: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_ram_1r1w.sv btn_rob_
 rob: prep -top btn_rob_formal
 disp: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_disp.sv btn_disp_formal.sv --top btn_disp_formal -GBUILD=1
 disp: prep -top btn_disp_formal
-ctab: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_macro_1p_model.sv fakeram7_64x256.sv btn_ram_1r1w.sv btn_ram_1p.sv btn_ctab_bank.sv btn_ctab_commit.sv btn_ctab.sv btn_ctab_formal.sv --top btn_ctab_formal
+ctab: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_macro_1p_model.sv fakeram7_64x256.sv btn_ram_1r1w.sv btn_ram_1p.sv btn_ctab_bank.sv btn_ctab_commit.sv btn_ctab_mask.sv btn_ctab.sv btn_ctab_formal.sv --top btn_ctab_formal
 ctab: prep -top btn_ctab_formal
-ctab: cutpoint btn_ctab_formal/u_ctab.mask_r
+ctab: cutpoint btn_ctab_formal/u_ctab.g_bank*.u_mask.mask_r
 core: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_core_pkg.sv btn_ram_1p.sv btn_cnu_check.sv btn_cnu.sv btn_core_map.sv btn_core_code.sv btn_core_col.sv btn_core_channel.sv btn_core_read.sv btn_core_lane.sv btn_core_stage.sv btn_core_turn.sv btn_core_unload.sv btn_core.sv btn_core_formal.sv --top btn_core_formal
 core: prep -top btn_core_formal
 core: cutpoint btn_core_formal/u_core.p4_flip btn_core_formal/u_core.p4_fail_r
@@ -70,6 +70,7 @@ enc: opt_clean
 ../../rtl/btn_disp.sv
 ../../rtl/btn_ctab_bank.sv
 ../../rtl/btn_ctab_commit.sv
+../../rtl/btn_ctab_mask.sv
 ../../rtl/btn_ctab.sv
 ../../rtl/btn_cnu_check.sv
 ../../rtl/btn_cnu.sv

@@ -23,11 +23,15 @@ params.btn_enc = -G Z=$(PNR_Z)
 # CODE TABLE AND ENCODER PARTS
 # btn_ctab (102,989 cells at Z = 16) and btn_enc (59,446) are past 40,000
 # cells, so each is laid out as its submodules and its own logic, which is
-# the unit with those submodules as black boxes. The two code-table banks
-# are the same module, so one is laid out.
+# the unit with those submodules as black boxes. The block masks of each
+# code-table bank are a module of their own (btn_ctab_mask, 33,138 cells),
+# because the code table's own logic is 85,300 cells with them and 12,137
+# without. The two banks and the two mask modules are each the same module,
+# so one of each is laid out.
 design.btn_ctab_own = btn_ctab
-blackbox.btn_ctab_own = btn_ctab_bank btn_ctab_commit
+blackbox.btn_ctab_own = btn_ctab_bank btn_ctab_mask btn_ctab_commit
 params.btn_ctab_own = $(params.btn_ctab)
+params.btn_ctab_mask = -G NUM_CODES=8
 design.btn_enc_own = btn_enc
 blackbox.btn_enc_own = btn_enc_in btn_enc_acc btn_enc_par btn_enc_out
 params.btn_enc_own = $(params.btn_enc)

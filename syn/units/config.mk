@@ -8,7 +8,7 @@ unit_files.btn_rob = btn_pkg.sv macros/btn_macro_1r1w_model.sv macros/fakeregfil
                      macros/fakeregfile_128x64.sv btn_ram_1r1w.sv btn_rob_free.sv btn_rob_out.sv \
                      btn_rob_unload.sv btn_rob.sv
 unit_files.btn_ctab = btn_pkg.sv macros/btn_macro_1p_model.sv macros/fakeram7_64x256.sv \
-                      btn_ram_1p.sv btn_ctab_commit.sv btn_ctab_bank.sv btn_ctab.sv
+                      btn_ram_1p.sv btn_ctab_commit.sv btn_ctab_bank.sv btn_ctab_mask.sv btn_ctab.sv
 unit_files.btn_gov = btn_pkg.sv btn_gov.sv
 unit_files.btn_ing = btn_pkg.sv btn_mcs_lookup.sv btn_ing_shift.sv btn_ing_align.sv btn_ing.sv
 unit_files.btn_lbuf = btn_pkg.sv macros/btn_macro_1r1w_model.sv macros/fakeregfile_64x64.sv \
