@@ -60,10 +60,15 @@ $(foreach part,btn_core_read btn_core_lane btn_cnu btn_core_stage btn_core_unloa
   $(eval params.$(part) = -G Z=$(PNR_Z)))
 
 # FLOORPLAN PER UNIT
-# The default is 40 % utilization at a placement density of 0.5. The load
-# bus gives btn_disp more pins than a 40 % die has room for on its edges.
-die.btn_disp = 0 0 340 340
-core.btn_disp = 5 5 335 335
+# The default is 40 % utilization at a placement density of 0.5.
+
+# The load bus gives btn_disp 5,838 pins, which take 39 % of the edge slots of
+# a 360 um die. Its core is a 140 um square in the middle of the die, because
+# a core that filled the die drew the load-bus registers out to the four
+# edges, and the clock skew to them (180 ps at BC) needed more hold buffers
+# than CTS may insert.
+die.btn_disp = 0 0 360 360
+core.btn_disp = 110 110 250 250
 
 # At 40 % the register block's 1,140 pins took more than half the pin slots,
 # and pin access before global routing did not finish in 50 minutes.
