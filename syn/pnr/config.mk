@@ -90,10 +90,13 @@ core.btn_enc_in = 5 5 95 95
 die.btn_enc_acc = 0 0 80 80
 core.btn_enc_acc = 5 5 75 75
 
-# The statistics unit's 24 register files left no legal site for a clock
-# buffer at 40 % (DPL-0036 in CTS).
-utilization.btn_stat = 30
-density.btn_stat = 0.45
+# The default macro placer lined the statistics unit's 24 register files
+# along the die edges, and CTS buffers dropped into the halo gaps had no legal
+# site within reach (DPL-0036 at 40 % and at 30 %). In four columns each
+# column holds one bank and each facing pair one stream.
+die.btn_stat = 0 0 150 200
+core.btn_stat = 5 5 145 195
+macros.btn_stat = $(PNR_CONFIG_DIR)/macros.tcl
 
 # The LLR buffer's 20 register files have all their pins on one short edge
 # and carry two 640-bit buses. macros.tcl stands them in four columns, and
