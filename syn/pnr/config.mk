@@ -105,10 +105,9 @@ die.btn_lbuf = 0 0 180 170
 core.btn_lbuf = 5 5 175 165
 macros.btn_lbuf = $(PNR_CONFIG_DIR)/macros.tcl
 
-# The default macro placer packed the statistics unit's register files along
-# the die edges with halo-wide gaps, and CTS put clock buffers into those gaps
-# (DPL-0036 at 40 % and again at 30 %). The ROB's 12 register files are stood
-# in the same four columns as the LLR buffer's before its first run.
+# The ROB's 12 register files are stood in the LLR buffer's four columns,
+# since the default macro placer left the statistics unit no room for its
+# clock buffers.
 die.btn_rob = 0 0 160 160
 core.btn_rob = 5 5 155 155
 macros.btn_rob = $(PNR_CONFIG_DIR)/macros.tcl
