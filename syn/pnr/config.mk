@@ -107,10 +107,13 @@ core.btn_enc_acc = 5 5 75 75
 die.btn_cnu_own = 0 0 30 30
 core.btn_cnu_own = 5 5 25 25
 
-# The statistics unit's 24 register files left no legal site for a clock
-# buffer at 40 % (DPL-0036 in CTS).
-utilization.btn_stat = 30
-density.btn_stat = 0.45
+# The default macro placer lined the statistics unit's 24 register files
+# along the die edges, and CTS buffers dropped into the halo gaps had no legal
+# site within reach (DPL-0036 at 40 % and at 30 %). In four columns each
+# column holds one bank and each facing pair one stream.
+die.btn_stat = 0 0 150 200
+core.btn_stat = 5 5 145 195
+macros.btn_stat = $(PNR_CONFIG_DIR)/macros.tcl
 
 # The LLR buffer's 20 register files have all their pins on one short edge
 # and carry two 640-bit buses. macros.tcl stands them in four columns, and
@@ -119,10 +122,9 @@ die.btn_lbuf = 0 0 180 170
 core.btn_lbuf = 5 5 175 165
 macros.btn_lbuf = $(PNR_CONFIG_DIR)/macros.tcl
 
-# The default macro placer packed the statistics unit's register files along
-# the die edges with halo-wide gaps, and CTS put clock buffers into those gaps
-# (DPL-0036 at 40 % and again at 30 %). The ROB's 12 register files are stood
-# in the same four columns as the LLR buffer's before its first run.
+# The ROB's 12 register files are stood in the LLR buffer's four columns,
+# since the default macro placer left the statistics unit no room for its
+# clock buffers.
 die.btn_rob = 0 0 160 160
 core.btn_rob = 5 5 155 155
 macros.btn_rob = $(PNR_CONFIG_DIR)/macros.tcl
