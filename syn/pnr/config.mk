@@ -74,7 +74,7 @@ core.btn_csr = 5 5 85 85
 # 40 % of the edge slots (about ten a micron). The register block routed at
 # 31 %, and its pin access did not finish at 53 %. Pins: unload 1,628, load
 # stage 8,559, column 1,412, lane read 1,293, lane update 907, encoder input
-# 1,555 and accumulator 1,049.
+# 1,555, accumulator 1,049 and ingress 2,510 (TRX) or 2,150 (RX2).
 die.btn_core_unload = 0 0 140 140
 core.btn_core_unload = 5 5 135 135
 die.btn_core_stage = 0 0 560 560
@@ -89,6 +89,8 @@ die.btn_enc_in = 0 0 100 100
 core.btn_enc_in = 5 5 95 95
 die.btn_enc_acc = 0 0 80 80
 core.btn_enc_acc = 5 5 75 75
+die.btn_ing = 0 0 160 160
+core.btn_ing = 5 5 155 155
 
 # The statistics unit's 24 register files left no legal site for a clock
 # buffer at 40 % (DPL-0036 in CTS).
