@@ -77,8 +77,6 @@ core.btn_csr = 5 5 85 85
 # 1,555, accumulator 1,049 and ingress 2,510 (TRX) or 2,150 (RX2).
 die.btn_core_unload = 0 0 140 140
 core.btn_core_unload = 5 5 135 135
-die.btn_core_stage = 0 0 560 560
-core.btn_core_stage = 5 5 555 555
 die.btn_core_col = 0 0 90 90
 core.btn_core_col = 5 5 85 85
 die.btn_core_read = 0 0 80 80
@@ -91,6 +89,13 @@ die.btn_enc_acc = 0 0 80 80
 core.btn_enc_acc = 5 5 75 75
 die.btn_ing = 0 0 160 160
 core.btn_ing = 5 5 155 155
+
+# On a full core the load stage's flops spread along the die edges, and hold
+# repair in CTS stopped at its limit of 11,778 buffers (RSZ-0060). The cells
+# are placed in a 200 um core at the centre, and the die edge is left to the
+# pins.
+die.btn_core_stage = 0 0 560 560
+core.btn_core_stage = 180 180 380 380
 
 # The statistics unit's 24 register files left no legal site for a clock
 # buffer at 40 % (DPL-0036 in CTS).
