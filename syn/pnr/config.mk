@@ -83,11 +83,10 @@ core.btn_csr = 5 5 85 85
 # 40 % of the edge slots (about ten a micron). The register block routed at
 # 31 %, and its pin access did not finish at 53 %. Pins: unload 1,628, load
 # stage 8,559, column 1,412, lane read 1,293, lane update 907, encoder input
-# 1,555, accumulator 1,049 and the core's own logic 5,351.
+# 1,555, accumulator 1,049, ingress 2,510 (TRX) or 2,150 (RX2) and the
+# core's own logic 5,351.
 die.btn_core_unload = 0 0 140 140
 core.btn_core_unload = 5 5 135 135
-die.btn_core_stage = 0 0 560 560
-core.btn_core_stage = 5 5 555 555
 die.btn_core_col = 0 0 90 90
 core.btn_core_col = 5 5 85 85
 die.btn_core_read = 0 0 80 80
@@ -100,6 +99,15 @@ die.btn_enc_in = 0 0 100 100
 core.btn_enc_in = 5 5 95 95
 die.btn_enc_acc = 0 0 80 80
 core.btn_enc_acc = 5 5 75 75
+die.btn_ing = 0 0 160 160
+core.btn_ing = 5 5 155 155
+
+# On a full core the load stage's flops spread along the die edges, and hold
+# repair in CTS stopped at its limit of 11,778 buffers (RSZ-0060). The cells
+# are placed in a 200 um core at the centre, and the die edge is left to the
+# pins.
+die.btn_core_stage = 0 0 560 560
+core.btn_core_stage = 180 180 380 380
 
 # The check-node unit's own logic is its valid and offset registers, nine
 # cells behind 8 pins. A 40 % die would be a few microns wide, so it gets a
