@@ -320,24 +320,26 @@ module. ``btn_core`` keeps the control (phase, slot states, P0 issue, stop
 decision and turnover), the bank addressing, the syndrome reduction across
 lanes and the registered check messages of P4.
 
-====================  =========  ==============================================
-Module                Instances  Contents
-====================  =========  ==============================================
-``btn_core_col``      40         APP registers and rotation records of one
-                                 column for every slot, the entry, the
-                                 write-back return from up to nine lanes, and
-                                 the reads of the P1, P0 and move slots
-``btn_core_channel``  36         Channel signs of one information column for
-                                 every slot
-``btn_core_read``     32         One lane's choice among nine columns and its
-                                 rotation at P1
-``btn_core_lane``     32         One lane from P1 to P4: old-message removal,
-                                 saturation, magnitude, hard and zero bits, q
-                                 and hard carried to P4, the new APP and its
-                                 flip
-``btn_cnu_check``     Z          Two-minimum tree, sign product and offset of
-                                 one check node
-====================  =========  ==============================================
+======================  =========  ==============================================
+Module                  Instances  Contents
+======================  =========  ==============================================
+``btn_core_col``        40         APP registers and rotation records of one
+                                   column for every slot, the entry, the
+                                   write-back return from up to nine lanes, and
+                                   the reads of the P1, P0 and move slots
+``btn_core_channel``    36         Channel signs of one information column for
+                                   every slot
+``btn_core_decision``   76         Registered slot entry and move decisions, one
+                                   in each column and channel module
+``btn_core_read``       32         One lane's choice among nine columns and its
+                                   rotation at P1
+``btn_core_lane``       32         One lane from P1 to P4: old-message removal,
+                                   saturation, magnitude, hard and zero bits, q
+                                   and hard carried to P4, the new APP and its
+                                   flip
+``btn_cnu_check``       Z          Two-minimum tree, sign product and offset of
+                                   one check node
+======================  =========  ==============================================
 
 The column modules of the four parity columns also have move outputs, which
 are left unread. At Z = 64 with four slots a column holds 2,072 flops and a

@@ -824,6 +824,9 @@ a_row_bank                btn_top         The three row reads after an allocatio
                                           its bank
 a_release_bank            btn_top         A release follows a last unload beat by one
                                           cycle with the frame's bank
+a_free_last_word          btn_top         An LLR buffer release comes exactly with the
+                                          buffer's registered read of a frame's last
+                                          word and names that slot
 a_egress_order            btn_top         Every egress beat carries the MCS entry of
                                           its stream's oldest frame not yet delivered
 a_load_free_stage         btn_top         A first load beat finds its core's stage

@@ -166,7 +166,10 @@ dispatcher bench (wall time, on the shared machine at a load average near
 the dispatcher, encoder and register benches after one run of ``mutate.py
 run --only`` with the new tests, in which each of them was caught and every
 baseline passed. Rows 5, 26, 39, 41, 42 and 43 survived there and keep their
-top-level tests.
+top-level tests. Row 31 went back to ``rates`` on the top-level bench when the
+dispatcher's own check of a buffer release was replaced by
+``a_free_last_word`` in ``btn_top_sva``, because the dispatcher bench no
+longer catches it.
 
 Results
 -------
