@@ -72,31 +72,45 @@ A run with macros uses a 2 um macro halo.
      - Floorplan
      - Reason
    * - ``btn_disp``
-     - die 340 um square
-     - The load bus gives it more pins than the edges of a 40 % die can take.
+     - die 360 um square, core a 140 um square at its centre
+     - The load bus gives it 5,838 pins, more than the edges of a 40 % die
+       can take. On a core that filled a 340 um die the load-bus registers
+       were drawn out to the four edges, and CTS stopped at its hold buffer
+       limit on a BC clock skew of 180 ps to them.
    * - ``btn_csr``
      - die 90 um square
      - At 40 % its 1,140 pins took 1,140 of 2,168 pin slots, and pin access
        before global routing had not finished after 50 minutes.
    * - ``btn_stat``
-     - 30 % utilization, placement density 0.45
-     - At 40 % no legal site was left for one clock buffer among its 24
-       ``fakeregfile_64x64`` macros (DPL-0036 in CTS). This floorplan failed
-       the same way (see below).
+     - die 150 x 200 um, macros in four columns (``syn/pnr/macros.tcl``),
+       one bank to a column
+     - The default macro placer lined its 24 ``fakeregfile_64x64`` along
+       the die edges with gaps as wide as the halo, and CTS found no legal
+       site for its clock buffers there (DPL-0036), at 40 % and again at
+       30 % with a placement density of 0.45.
    * - ``btn_rob``
      - die 160 um square, macros in four columns (``syn/pnr/macros.tcl``)
      - The default macro placer packed the register files of ``btn_stat``
        along the die edges with gaps as wide as the halo, and CTS put clock
        buffers into the gaps. The ROB's 12 ``fakeregfile_128x64`` are stood
        in the columns of the LLR buffer from its first run.
-   * - ``btn_core_unload``, ``btn_core_stage``, ``btn_core_col``,
-       ``btn_core_read``, ``btn_core_lane``, ``btn_enc_in``,
-       ``btn_enc_acc``
-     - die 140, 560, 90, 80, 60, 100 and 80 um square
-     - Their 1,628, 8,559, 1,412, 1,293, 907, 1,555 and 1,049 pins would take
-       more than 40 % of the edge slots (about ten a micron of edge) of a
-       40 % die, up to 85 % for the column. The register block routed at
-       31 %, and its pin access did not finish at 53 %.
+   * - ``btn_core_unload``, ``btn_core_col``, ``btn_core_read``,
+       ``btn_core_lane``, ``btn_enc_in``, ``btn_enc_acc``, ``btn_ing``,
+       ``btn_core_own``
+     - die 140, 90, 80, 60, 100, 80, 160 and 340 um square
+     - Their 1,628, 1,412, 1,293, 907, 1,555, 1,049, 2,510 (TRX) and 5,351
+       pins would take more than 40 % of the edge slots (about ten a micron
+       of edge) of a 40 % die, up to 85 % for the column. The register block
+       routed at 31 %, and its pin access did not finish at 53 %.
+   * - ``btn_core_stage``
+     - die 560 um square for its 8,559 pins, core a 200 um square at its
+       centre
+     - On a core that filled the die the flops spread along the edges, and
+       hold repair in CTS stopped at its limit of 11,778 buffers (RSZ-0060).
+   * - ``btn_cnu_own``
+     - die 30 um square
+     - Nine cells of logic behind 8 pins. A 40 % die would be too narrow
+       for the power grid.
    * - ``btn_ctab_bank``
      - die 200 x 120 um, macros in three columns (``syn/pnr/macros.tcl``)
      - Its six ``fakeram7_64x256`` are stood like the register files of the
@@ -104,7 +118,7 @@ A run with macros uses a 2 um macro halo.
    * - ``btn_lbuf``
      - die 180 x 170 um, macros in four columns (``syn/pnr/macros.tcl``)
      - The 20 ``fakeregfile_64x64`` macros carry a 640-bit write bus and a
-       1,280-bit read bus, and every macro has all its pins on one short
+       1,280-bit read bus, and every macro has all its pins on one long
        edge. The columns stand in two facing pairs, the even bank on the
        left and the odd bank on the right, so every pin edge faces a channel
        of logic.
@@ -124,28 +138,35 @@ We took the LLR buffer through three floorplans:
 
 The core's parts are laid out as modules of their own. Each datapath module
 (``btn_core_code``, ``btn_core_col``, ``btn_core_channel``,
-``btn_core_read``, ``btn_core_lane`` and ``btn_cnu``) is laid out once, because every instance
-is the same layout. ``btn_core_own`` is ``btn_core`` with those modules as
-black boxes (``SYNTH_BLACKBOXES``). ``btn_cnu`` synthesizes to 41,538 cells
-at Z = 16, so it is split the same way into ``btn_cnu_check`` and
-``btn_cnu_own``.
+``btn_core_read``, ``btn_core_lane`` and ``btn_cnu``) is laid out once,
+because every instance is the same layout. ``btn_core_own`` is ``btn_core``
+with those modules and the control modules as black boxes
+(``SYNTH_BLACKBOXES``). ``btn_cnu`` synthesizes to 41,538 cells at Z = 16,
+so it is split the same way into ``btn_cnu_check`` and ``btn_cnu_own``.
 
 The code table and the encoder are past 40,000 cells at Z = 16 too (102,989
-and 59,446 cells after synthesis), so their submodules are laid out on
-their own. These are ``btn_ctab_bank`` (one of the two identical banks, with
-six ``fakeram7_64x256``), ``btn_ctab_commit``, ``btn_enc_in``,
-``btn_enc_acc``, ``btn_enc_par`` and ``btn_enc_out``. The logic left in each
-unit has no run. With its submodules as black boxes the code table is still
-85,300 cells (``btn_ctab_own``). The encoder's own logic is 21,615 cells
-(``btn_enc_own``, its word RAM in registers at this size), but that run
-stopped in the flow's first OpenROAD step. The flow writes the RTL
-parameters on each black-box instance, and OpenROAD's Verilog reader
-rejects them (STA-0171). Each black box would also need a LEF and Liberty
-view of its part's layout before the parent could be placed, and the config
-does not build those. ``btn_core_own``, with the code rows moved into
-``btn_core_code``, is now 15,686 cells and 6 ``fakeram7_64x256``, and it
-stopped at the same point. ``btn_cnu_own`` is set up the same way and has
-not been run, so we expect it to stop there too.
+and 59,446 cells after synthesis), so their submodules and their own logic
+are laid out on their own. These are ``btn_ctab_bank`` (one of the two
+identical banks, with six ``fakeram7_64x256``), ``btn_ctab_mask`` (the
+block masks of one bank), ``btn_ctab_commit``, ``btn_ctab_own``,
+``btn_enc_in``, ``btn_enc_acc``, ``btn_enc_par``, ``btn_enc_out`` and
+``btn_enc_own``. The code table's own logic was 85,300 cells while the block
+masks were part of it, and is 12,137 cells since they moved into
+``btn_ctab_mask`` (33,138 cells).
+
+A run of a unit's own logic cannot keep its parts as black-box instances.
+The flow writes the RTL parameters on each of them, OpenROAD's Verilog
+reader rejects those (STA-0171), and each black box would need a LEF and a
+Liberty view of its part. ``syn/pnr/evert.tcl`` therefore runs in the flow's
+synthesis (``SYNTH_CANONICALIZE_TCL``) for every run with black boxes. It
+flattens the unit and turns every black-box pin into a port of the unit
+(``expose -evert``). An output that is wired straight from an input or tied
+to a constant is removed, because it runs between two parts or between a
+part and the boundary and holds no logic of the unit. A net that leaves for
+several parts keeps one output. The SDC then times these ports like those of
+any other unit, with the same port delays, so the paths between the own
+logic and its parts are timed in two halves that each have the budget of a
+port.
 
 Size of the runs
 ----------------
@@ -610,8 +631,9 @@ at Z = 4 with two cores
 (``make -f dv/top/top.mk toptb-run TOPTB_CONFIG=trx_z4 TOPTB_CORES=2``), and
 the Z = 16 lists of both builds still pass.
 
-The netlist below was built from the core with its datapath split into
-column, read, lane and check modules.
+The netlist below was built from the RTL as it stands, with the registered
+slot decisions of the core and the code table's block masks in their own
+module.
 
 .. list-table::
    :header-rows: 1
@@ -622,18 +644,20 @@ column, read, lane and check modules.
      - Cells in the top
      - Synthesis
    * - ``btn_core`` at Z = 4
-     - 10 (40 columns, 32 reads, 32 lanes and 4 checks share 4 of them)
-     - 83,682
-     - 239,909 per core
-     - 1 min 14 s, 0.34 GB
+     - 11 (40 columns, 32 reads, 32 lanes, 4 checks and the code rows and
+       RAM banks share 6 of them)
+     - 65,134
+     - 247,518 per core
+     - 50 s, 0.23 GB
    * - ``btn_trx`` at Z = 4 less its two cores
-     - 35
-     - 205,734 with 45 macros
-     - 242,467 and 45 macros
-     - 5 min 51 s, 1.1 GB
+     - 36
+     - 155,608 and 19 macros
+     - 228,520 and 45 macros
+     - 2 min 18 s, 0.43 GB
 
-The whole top holds 722,285 cells and 45 macros in all. The synthesis times
-were taken with the machine under about 20 jobs on eight cores.
+The whole top holds 723,556 cells and 45 macros in all, counted from the
+instances of the joined netlist. The synthesis times were taken with the
+machine at a load of about 20 on eight cores.
 
 Results
 -------
@@ -647,12 +671,12 @@ Results
    * - Reset from X, whole TRX top with two cores at Z = 4, Icarus
      - passed. TVALID, TREADY, PREADY, PSLVERR and the interrupt were known
        on each of the 64 cycles after reset, with both TREADY high and the
-       rest low. Build 1 min 14 s at 7.0 GB, run 56 s at 2.8 GB
+       rest low. Build 1 min 33 s at 7.0 GB, run 1 min 16 s at 2.9 GB
      - ``make gl-reset``
    * - ``rates`` on the whole TRX top with two cores at Z = 4, Verilator
      - passed, with the same stimulus, ROB peak (25) and LLR buffer peak (16)
-       as on the RTL. Build 18 min from a clean directory at 4.0 GB at most:
-       plan 1 min 14 s at 4.0 GB, the 9 blocks and the top 11 min 40 s at
-       2.9 GB, C++ compile 5 min. The 8 us of simulated time (about 3,200
-       cycles) took 11.5 s, about 280 cycles per second
+       as on the RTL. Build 25 min from a clean directory at 3.5 GB at most,
+       on a machine at a load of 20 to 28: plan 48 s at 3.5 GB, the blocks
+       and the top 13 min 31 s at 2.3 GB, C++ compile 10 min 17 s. The test
+       took 27 s
      - ``make gl-test``

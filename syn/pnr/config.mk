@@ -123,7 +123,7 @@ die.btn_stat = 0 0 150 200
 core.btn_stat = 5 5 145 195
 macros.btn_stat = $(PNR_CONFIG_DIR)/macros.tcl
 
-# The LLR buffer's 20 register files have all their pins on one short edge
+# The LLR buffer's 20 register files have all their pins on one long edge
 # and carry two 640-bit buses. macros.tcl stands them in four columns, and
 # the die is sized for the columns, not for the logic.
 die.btn_lbuf = 0 0 180 170

@@ -1,5 +1,5 @@
 # MACRO COLUMNS
-# The register files have every pin on one short edge. They are stood in four
+# The register files have every pin on one long edge. They are stood in four
 # columns, in two facing pairs with the logic between each pair, so that
 # every pin edge faces a channel and the clock sinks stay close together. The
 # default macro placer packed them with their pin edges against each other,

@@ -4,16 +4,14 @@
 # syn/pnr/config.mk and syn/pnr/constraint.sdc. A run is named by its unit
 # and, for a unit that the RX2 build changes, by the build (btn_disp-rx2).
 # The code table and the encoder are past 40,000 cells at Z = 16, so their
-# parts are laid out instead. The core's parts come last. The runs of logic
-# with black-box parts (btn_core_own, btn_cnu_own) stop in the flow's first
-# OpenROAD step, which rejects the parameters written on the black boxes.
+# parts and their own logic are laid out instead. The core's parts come last.
 # report.tcl prints the figures of a routed run and fails on any miss.
 PNR_DIR = $(abspath $(BUILD_DIR))/pnr
 PNR_CONFIG = $(abspath syn/pnr)
 PNR_Z ?= 16
 PNR_JOBS ?= 3
-PNR_RUNS ?= btn_gov btn_csr btn_stat btn_rob btn_ctab_bank btn_ctab_commit btn_enc_in \
-  btn_enc_acc btn_enc_par btn_enc_out btn_disp btn_disp-rx2 \
+PNR_RUNS ?= btn_gov btn_csr btn_stat btn_rob btn_ctab_bank btn_ctab_mask btn_ctab_commit \
+  btn_ctab_own btn_enc_in btn_enc_acc btn_enc_par btn_enc_out btn_enc_own btn_disp btn_disp-rx2 \
   btn_ing btn_ing-rx2 btn_lbuf btn_lbuf-rx2 btn_csr-rx2 btn_stat-rx2 btn_rob-rx2 \
   btn_core_col btn_core_channel btn_core_read btn_core_lane btn_cnu_check btn_cnu_own \
   btn_core_stage btn_core_turn btn_core_unload btn_core_map btn_core_code btn_core_own

@@ -134,8 +134,8 @@ customer's figures and are not adjusted to results.
 | Dispatcher and ROB at Z = 64 on their own after the load and result stages were added, RAMs on macros, ASAP7 slow corner, before placement | 2.5 ns | worst slack 791.1 ps (dispatcher, RX2), 834.8 ps (ROB, TRX). The free-unit sum arrives at 986.2 ps and the core choice tree at 964.4 ps | `make synth-units` |
 | Code table at Z = 64 on its own, RX2, RAMs on macros, ASAP7 slow corner, before placement | 2.5 ns | worst slack 825.1 ps, 102,465 cells, 12 macros | `make synth-units` |
 | Units at Z = 64 on their own (now with the parameters that each top gives them), RAMs on macros, ASAP7 slow corner, before placement: statistics, register block, encoder, governor, ingress, LLR buffer | 2.5 ns | worst slack 961.7 ps (statistics), 675.2 ps (registers), 396.7 ps (encoder), 1,138.5 ps (governor), 460.8 ps (ingress, TRX, 149,933 cells after one word register was removed; 158,445 before), 121.3 ps (LLR buffer, RX2, with the write addresses formed ahead of the port grant and the read addresses registered; -94.0 ps before the first change) | `make synth-units` |
-| Gate level: reset from X of the whole TRX top with two cores at Z = 4, hierarchical netlist from the flow (45 distinct modules, 722,285 cells, 45 macros) in Icarus with the platform's cell models | every control output known when reset ends | TVALID, TREADY, PREADY, PSLVERR and the interrupt known on each of the 64 cycles after reset | `make gl-reset` |
-| Gate level: one top-level test on the same netlist in Verilator, with the core, its repeated modules and the larger units as hierarchical blocks | `rates` passes | passed, with the same stimulus and figures as on the RTL (40 frames, ROB peak 25, LLR buffer peak 16). Build 18 min from a clean folder at 4.0 GB at most (plan 1 min 14 s, 9 hierarchical blocks and the top 11 min 40 s, C++ 5 min), `rates` 11.5 s for about 3,200 cycles. The netlist of both gate-level rows was synthesized from the RTL before the slot decisions, the P0 selects and the LLR buffer read addresses were registered, and has not been made again since | `make gl-test` |
+| Gate level: reset from X of the whole TRX top with two cores at Z = 4, hierarchical netlist from the flow (46 distinct modules below the top, 723,556 cells, 45 macros) in Icarus with the platform's cell models | every control output known when reset ends | TVALID, TREADY, PREADY, PSLVERR and the interrupt known on each of the 64 cycles after reset. Build 1 min 33 s at 7.0 GB, run 1 min 16 s | `make gl-reset` |
+| Gate level: one top-level test on the same netlist in Verilator, with the core, its repeated modules and the larger units as hierarchical blocks | `rates` passes | passed, with the same stimulus and figures as on the RTL (40 frames, ROB peak 25, LLR buffer peak 16). Build 25 min from a clean folder at 3.5 GB at most, on a machine at a load of 20 to 28 (plan 48 s, the hierarchical blocks and the top 13 min 31 s, C++ 10 min 17 s), `rates` 27 s | `make gl-test` |
 | Layout unit by unit at Z = 16 from one config and SDC, ASAP7 WC and BC (see [doc/layout.rst](doc/layout.rst)) | every net routed, no DRC, no negative setup or hold slack | 15 of the 31 runs passed with every net routed, no DRC and no negative slack: `btn_gov`, `btn_ctab_commit`, `btn_enc_in`, `btn_enc_acc`, `btn_enc_par`, `btn_enc_out`, and of the core `btn_core_col`, `btn_core_code`, `btn_core_channel`, `btn_core_read`, `btn_core_lane`, `btn_cnu_check`, `btn_core_map`, `btn_core_turn` and `btn_core_unload` (figures in doc/layout.rst). The runs since the hold margin of 25 ps was set met BC hold by at least 6.8 ps (`btn_core_unload`). Misses after two attempts: `btn_csr` (BC hold -5.8 ps) and `btn_lbuf` (BC hold -10.0 ps), both routed with no DRC, and `btn_stat` (DPL-0036 in CTS on both floorplans). After one attempt: `btn_rob` was killed for memory in detailed routing (10.8 GB) and `btn_disp` (TRX) stopped in CTS at the hold buffer limit (RSZ-0060). `btn_core_own` stops in the flow's first OpenROAD step (STA-0171), and `btn_cnu_own`, built the same way, was not run. Not made: `btn_ing`, every RX2 run, `btn_ctab_bank` (its first run had not finished routing when this was written) and `btn_core_stage` | `make pnr` |
 
 ## Known issues
