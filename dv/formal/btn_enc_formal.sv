@@ -1,10 +1,20 @@
-// Encoder between a free information source and a free coded sink, for the order and release proofs.
+// Encoder between a free information source and a free coded sink, for the order, release and drain proofs.
+
+// The drain run takes the order properties and their helpers, which the enc
+// run proves, as assumptions.
+`ifdef FORMAL_DRAIN
+`define ENC_ORDER assume
+`else
+`define ENC_ORDER assert
+`endif
+
 module btn_enc_formal
   import btn_pkg::*;
   import btn_enc_pkg::*;
 #(
     parameter  int Z         = 4,
     parameter  int NUM_CODES = 2,
+    parameter  int QUIET     = 291,  // least value for which the drain induction closes
     localparam int IN_KEEP_W = COLS_PER_BEAT * Z / 8
 ) (
     input logic i_clk,
@@ -100,15 +110,18 @@ module btn_enc_formal
   );
 
   // RECORD OF THE FRAMES
+  logic             in_frame;
   logic             header;
   logic [SEQ_W-1:0] hdr_seq;
   logic [SEQ_W-1:0] out_seq;
   logic             ref_ok;
   logic             beat_ok;
   logic             release_ok;
+  logic             drain_ok;
 
   btn_enc_record #(
-      .SEQ_W(SEQ_W)
+      .SEQ_W(SEQ_W),
+      .QUIET(QUIET)
   ) u_record (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -127,7 +140,7 @@ module btn_enc_formal
       .i_cw_tuser(cw_tuser),
       .i_ref_dec(ref_dec),
       .i_ref_dec_bank(ref_dec_bank),
-      .o_in_frame(),
+      .o_in_frame(in_frame),
       .o_header(header),
       .o_good(),
       .o_hdr_seq(hdr_seq),
@@ -136,7 +149,7 @@ module btn_enc_formal
       .o_ref_ok(ref_ok),
       .o_beat_ok(beat_ok),
       .o_release_ok(release_ok),
-      .o_drain_ok()
+      .o_drain_ok(drain_ok)
   );
 
   // FRAME NUMBERS
@@ -172,18 +185,30 @@ module btn_enc_formal
     end
   end
 
+  // ABORT LOOK-AHEAD
+  logic abort_next_r;
+
+  always_ff @(posedge i_clk) begin
+    abort_next_r <= i_abort_next;
+  end
+
   // PROPERTIES
   always_comb begin
     if (i_rst_n) begin
       // one reference per good header, to the bank of its valid active entry
-      assert (ref_ok);
+      `ENC_ORDER (ref_ok);
 
       // coded frames leave in acceptance order, none duplicated
-      assert (beat_ok);
+      `ENC_ORDER (beat_ok);
 
       // one release per frame, in the cycle after its last coded beat
-      assert (release_ok);
+      `ENC_ORDER (release_ok);
 
+      // TREADY low in the cycle of an abort that follows its look-ahead and
+      // closes a frame
+      if (i_abort && abort_next_r && in_frame) begin
+        `ENC_ORDER (!tready);
+      end
     end
   end
 
@@ -204,26 +229,26 @@ module btn_enc_formal
       logic [      2:0] frame_last_beat;
       logic             frame_open;
 
-      assert (u_record.in_frame_r == (u_enc.u_in.state_r != PORT_IDLE));
-      assert (u_enc.u_out.ref_dec_r == u_record.sent_r);
+      `ENC_ORDER (u_record.in_frame_r == (u_enc.u_in.state_r != PORT_IDLE));
+      `ENC_ORDER (u_enc.u_out.ref_dec_r == u_record.sent_r);
       if (u_record.sent_r) begin
-        assert (u_enc.u_out.ref_dec_bank_r == u_record.sent_bank_r);
+        `ENC_ORDER (u_enc.u_out.ref_dec_bank_r == u_record.sent_bank_r);
       end
 
       // frame numbers of the record
       for (int n = 0; n < (1 << SEQ_W); n++) begin
         if (SEQ_W'(SEQ_W'(n) - out_seq) < SEQ_W'(hdr_seq - out_seq)) begin
-          assert (u_record.entry_r[n] == ENTRY_W'(n));
+          `ENC_ORDER (u_record.entry_r[n] == ENTRY_W'(n));
         end
       end
 
       // queue pointers
-      assert (32'(u_enc.u_out.count_r) + 32'(u_enc.u_out.asm_valid_r) <= OUT_DEPTH);
-      assert (u_enc.u_out.wr_ptr_r == u_enc.u_out.rd_ptr_r + 2'(u_enc.u_out.count_r));
-      assert (32'(u_enc.u_in.count_r) <= IN_DEPTH);
-      assert (u_enc.u_in.wr_ptr_r == u_enc.u_in.rd_ptr_r + 2'(u_enc.u_in.count_r));
+      `ENC_ORDER (32'(u_enc.u_out.count_r) + 32'(u_enc.u_out.asm_valid_r) <= OUT_DEPTH);
+      `ENC_ORDER (u_enc.u_out.wr_ptr_r == u_enc.u_out.rd_ptr_r + 2'(u_enc.u_out.count_r));
+      `ENC_ORDER (32'(u_enc.u_in.count_r) <= IN_DEPTH);
+      `ENC_ORDER (u_enc.u_in.wr_ptr_r == u_enc.u_in.rd_ptr_r + 2'(u_enc.u_in.count_r));
       if (u_enc.u_in.tready_r) begin
-        assert (32'(u_enc.u_in.count_r) < IN_DEPTH);
+        `ENC_ORDER (32'(u_enc.u_in.count_r) < IN_DEPTH);
       end
 
       // coded beats, and the frame they end
@@ -232,9 +257,9 @@ module btn_enc_formal
       for (int k = 0; k < OUT_DEPTH; k++) begin
         if (k < 32'(u_enc.u_out.count_r)) begin
           frame_open = !u_enc.u_out.queue_r[u_enc.u_out.rd_ptr_r+2'(k)].last;
-          assert (u_enc.u_out.queue_r[u_enc.u_out.rd_ptr_r+2'(k)].user[ENTRY_W:0]
+          `ENC_ORDER (u_enc.u_out.queue_r[u_enc.u_out.rd_ptr_r+2'(k)].user[ENTRY_W:0]
                   == {1'b1, u_record.entry_r[expect_seq]});
-          assert (u_enc.u_out.queue_r[u_enc.u_out.rd_ptr_r+2'(k)].bank == u_record.bank_r[expect_seq]);
+          `ENC_ORDER (u_enc.u_out.queue_r[u_enc.u_out.rd_ptr_r+2'(k)].bank == u_record.bank_r[expect_seq]);
           if (u_enc.u_out.queue_r[u_enc.u_out.rd_ptr_r+2'(k)].last) begin
             expect_seq = expect_seq + 1'b1;
           end
@@ -242,44 +267,44 @@ module btn_enc_formal
       end
       if (u_enc.u_out.asm_valid_r) begin
         frame_open = !u_enc.u_out.asm_last_r;
-        assert (u_enc.u_out.asm_user_r[ENTRY_W:0] == {1'b1, u_record.entry_r[expect_seq]});
-        assert (u_enc.u_out.asm_bank_r == u_record.bank_r[expect_seq]);
+        `ENC_ORDER (u_enc.u_out.asm_user_r[ENTRY_W:0] == {1'b1, u_record.entry_r[expect_seq]});
+        `ENC_ORDER (u_enc.u_out.asm_bank_r == u_record.bank_r[expect_seq]);
         if (u_enc.u_out.asm_last_r) begin
           expect_seq = expect_seq + 1'b1;
         end else begin
-          assert (u_enc.u_out.cur_valid_r);
+          `ENC_ORDER (u_enc.u_out.cur_valid_r);
         end
       end
       if (u_enc.u_out.cur_valid_r) begin
-        assert (u_enc.u_out.cur_user_r[ENTRY_W:0] == {1'b1, u_record.entry_r[expect_seq]});
-        assert (u_enc.u_out.cur_bank_r == u_record.bank_r[expect_seq]);
+        `ENC_ORDER (u_enc.u_out.cur_user_r[ENTRY_W:0] == {1'b1, u_record.entry_r[expect_seq]});
+        `ENC_ORDER (u_enc.u_out.cur_bank_r == u_record.bank_r[expect_seq]);
         expect_seq = expect_seq + 1'b1;
       end else begin
-        assert (!frame_open);
+        `ENC_ORDER (!frame_open);
       end
 
       // whole frames in back-substitution and the row sum stage
       for (int stage = PAR_STAGES; stage >= 0; stage--) begin
         if (u_enc.u_par.valid_r[stage]) begin
-          assert (u_enc.u_par.stage_frame_r[stage].entry == u_record.entry_r[expect_seq]);
-          assert (u_enc.u_par.stage_frame_r[stage].bank == u_record.bank_r[expect_seq]);
+          `ENC_ORDER (u_enc.u_par.stage_frame_r[stage].entry == u_record.entry_r[expect_seq]);
+          `ENC_ORDER (u_enc.u_par.stage_frame_r[stage].bank == u_record.bank_r[expect_seq]);
           expect_seq = expect_seq + 1'b1;
         end
       end
       if (u_enc.u_par.t_valid_r) begin
-        assert (u_enc.u_par.t_frame_r.entry == u_record.entry_r[expect_seq]);
-        assert (u_enc.u_par.t_frame_r.bank == u_record.bank_r[expect_seq]);
+        `ENC_ORDER (u_enc.u_par.t_frame_r.entry == u_record.entry_r[expect_seq]);
+        `ENC_ORDER (u_enc.u_par.t_frame_r.bank == u_record.bank_r[expect_seq]);
         expect_seq = expect_seq + 1'b1;
       end
 
       // group stage and the frame being split
       if (u_enc.u_acc.x_valid_r) begin
-        assert (u_enc.u_acc.x_frame_r.entry == u_record.entry_r[expect_seq]);
-        assert (u_enc.u_acc.x_frame_r.bank == u_record.bank_r[expect_seq]);
+        `ENC_ORDER (u_enc.u_acc.x_frame_r.entry == u_record.entry_r[expect_seq]);
+        `ENC_ORDER (u_enc.u_acc.x_frame_r.bank == u_record.bank_r[expect_seq]);
         if (u_enc.u_acc.x_last_r) begin
           expect_seq = expect_seq + 1'b1;
         end else begin
-          assert (u_enc.u_in.open_r);
+          `ENC_ORDER (u_enc.u_in.open_r);
         end
       end
       frame_open = u_enc.u_in.open_r;
@@ -287,15 +312,15 @@ module btn_enc_formal
       index = '0;
       frame_last_beat = '0;
       if (frame_open) begin
-        assert (u_enc.u_in.frame_r.entry == u_record.entry_r[expect_seq]);
-        assert (u_enc.u_in.frame_r.bank == u_record.bank_r[expect_seq]);
-        assert (32'(u_enc.u_in.frame_r.info_bits) >= 1);
-        assert (32'((u_enc.u_in.frame_r.info_bits - 1'b1) >> GROUP_SHIFT) < ENC_GROUPS);
-        assert (32'(u_enc.u_in.group_r) <= 32'((u_enc.u_in.frame_r.info_bits - 1'b1) >> GROUP_SHIFT));
+        `ENC_ORDER (u_enc.u_in.frame_r.entry == u_record.entry_r[expect_seq]);
+        `ENC_ORDER (u_enc.u_in.frame_r.bank == u_record.bank_r[expect_seq]);
+        `ENC_ORDER (32'(u_enc.u_in.frame_r.info_bits) >= 1);
+        `ENC_ORDER (32'((u_enc.u_in.frame_r.info_bits - 1'b1) >> GROUP_SHIFT) < ENC_GROUPS);
+        `ENC_ORDER (32'(u_enc.u_in.group_r) <= 32'((u_enc.u_in.frame_r.info_bits - 1'b1) >> GROUP_SHIFT));
         if (beat_open) begin
-          assert (u_enc.u_in.half_r == u_enc.u_in.group_r[0]);
+          `ENC_ORDER (u_enc.u_in.half_r == u_enc.u_in.group_r[0]);
           if (u_enc.u_in.half_r) begin
-            assert (u_enc.u_in.count_r != '0);
+            `ENC_ORDER (u_enc.u_in.count_r != '0);
           end
         end
         frame_last_beat = 3'((u_enc.u_in.frame_r.info_bits - 1'b1) >> (GROUP_SHIFT + 1));
@@ -310,33 +335,211 @@ module btn_enc_formal
             // lower half already split
             index = index + 1'b1;
           end else if (u_enc.u_in.tag_r[u_enc.u_in.rd_ptr_r+2'(k)].first) begin
-            assert (!beat_open);
-            assert (u_enc.u_in.tag_r[u_enc.u_in.rd_ptr_r+2'(k)].frame.entry == u_record.entry_r[expect_seq]);
-            assert (u_enc.u_in.tag_r[u_enc.u_in.rd_ptr_r+2'(k)].frame.bank == u_record.bank_r[expect_seq]);
-            assert (32'(u_enc.u_in.tag_r[u_enc.u_in.rd_ptr_r+2'(k)].frame.info_bits) >= 1);
-            assert (32'((u_enc.u_in.tag_r[u_enc.u_in.rd_ptr_r+2'(k)].frame.info_bits - 1'b1) >> GROUP_SHIFT)
+            `ENC_ORDER (!beat_open);
+            `ENC_ORDER (u_enc.u_in.tag_r[u_enc.u_in.rd_ptr_r+2'(k)].frame.entry == u_record.entry_r[expect_seq]);
+            `ENC_ORDER (u_enc.u_in.tag_r[u_enc.u_in.rd_ptr_r+2'(k)].frame.bank == u_record.bank_r[expect_seq]);
+            `ENC_ORDER (32'(u_enc.u_in.tag_r[u_enc.u_in.rd_ptr_r+2'(k)].frame.info_bits) >= 1);
+            `ENC_ORDER (32'((u_enc.u_in.tag_r[u_enc.u_in.rd_ptr_r+2'(k)].frame.info_bits - 1'b1) >> GROUP_SHIFT)
                     < ENC_GROUPS);
             frame_last_beat = 3'((u_enc.u_in.tag_r[u_enc.u_in.rd_ptr_r+2'(k)].frame.info_bits - 1'b1)
                                  >> (GROUP_SHIFT + 1));
             index = '0;
             expect_seq = expect_seq + 1'b1;
           end else begin
-            assert (beat_open);
+            `ENC_ORDER (beat_open);
             index = index + 1'b1;
           end
-          assert (index <= frame_last_beat);
+          `ENC_ORDER (index <= frame_last_beat);
           beat_open = !u_enc.u_in.tag_r[u_enc.u_in.rd_ptr_r+2'(k)].last;
         end
       end
-      assert (expect_seq == hdr_seq);
+      `ENC_ORDER (expect_seq == hdr_seq);
 
       // the frame still arriving
-      assert (beat_open == (u_enc.u_in.state_r == PORT_GOOD));
+      `ENC_ORDER (beat_open == (u_enc.u_in.state_r == PORT_GOOD));
       if (u_enc.u_in.state_r == PORT_GOOD) begin
-        assert (3'(u_enc.u_in.last_beat_r) == frame_last_beat);
-        assert (3'(u_enc.u_in.beat_r) == index + 1'b1);
-        assert (u_enc.u_in.beat_r <= u_enc.u_in.last_beat_r);
+        `ENC_ORDER (3'(u_enc.u_in.last_beat_r) == frame_last_beat);
+        `ENC_ORDER (3'(u_enc.u_in.beat_r) == index + 1'b1);
+        `ENC_ORDER (u_enc.u_in.beat_r <= u_enc.u_in.last_beat_r);
       end
+    end
+  end
+`endif
+
+  // DRAIN
+`ifdef FORMAL_DRAIN
+  localparam int Z_SHIFT = $clog2(Z);
+  localparam int BEAT_BITS = COLS_PER_WORD * Z;  // a coded beat, an information word and a group
+  localparam int REM_W = ENC_POS_W + 1;
+  localparam int WORDS = 32;  // information word queue
+  localparam int WORK_W = 16;
+
+  // Work weights. Every move of a frame, group or beat towards the output
+  // lowers the count by one at least, and in a quiet cycle something always
+  // moves. A frame in the output stage counts 3 for each beat still to issue,
+  // so a parity stage must count more than the longest frame there. A group
+  // other than the last counts nothing in the group stage, because in a
+  // quiet cycle it leaves only as the next group of its frame comes in.
+  localparam int BEAT_WORK = 3;
+  localparam int CUR_WORK = BEAT_WORK * NUM_COLS * Z / BEAT_BITS;
+  localparam int T_WORK = CUR_WORK + PAR_STAGES + 2;
+  localparam int LAST_WORK = T_WORK + 1;  // last group in the group stage
+  localparam int GROUP_WORK = 1;  // group still to leave the input
+  localparam int FRAME_WORK = LAST_WORK + 1;  // last group still to leave the input
+
+  typedef logic signed [REM_W-1:0] rem_t;
+
+  function automatic logic frame_sane(enc_frame_t frame);
+    return (frame.rows >= ROWS_W'(MIN_ROWS)) && (frame.rows <= ROWS_W'(MAX_ROWS))
+        && (frame.info_bits != '0)
+        && (32'(frame.info_bits) + (32'(frame.rows) << Z_SHIFT) <= NUM_COLS * Z);
+  endfunction
+
+  function automatic logic [ENC_GROUP_W-1:0] last_group(enc_frame_t frame);
+    return ENC_GROUP_W'((frame.info_bits - 1'b1) >> GROUP_SHIFT);
+  endfunction
+
+  // information words that the output reads for the bits left
+  function automatic logic [WORK_W-1:0] info_words(rem_t bits);
+    logic [REM_W-1:0] count;
+    count = REM_W'(bits) + REM_W'(BEAT_BITS - 1);
+    return (bits > 0) ? WORK_W'(count >> GROUP_SHIFT) : '0;
+  endfunction
+
+  function automatic logic [WORK_W-1:0] frame_words(enc_frame_t frame);
+    return info_words(rem_t'(REM_W'(frame.info_bits) - (frame.punct ? REM_W'(PUNCT_COLS * Z) : '0)));
+  endfunction
+
+  // Words in the queue. Frames past the row sums own every information word
+  // they will read, the output frame those of its beats still to issue, and
+  // the frame in the row sums those written so far. A pending flush is a
+  // word owned but not yet written.
+  logic [WORK_W-1:0] words_owned;
+  logic [WORK_W-1:0] work;
+  logic              head_split;
+
+  assign head_split = u_enc.u_in.open_r && !u_enc.u_in.tail_r && !u_enc.u_in.close_r
+                    && u_enc.u_in.half_r;
+
+  always_comb begin
+    words_owned = '0;
+    if (u_enc.u_acc.x_valid_r) begin
+      if (!u_enc.u_acc.x_first_r) begin
+        words_owned = WORK_W'(u_enc.u_acc.x_index_r) - 1'b1;
+      end
+    end else if (u_enc.u_in.open_r) begin
+      words_owned = WORK_W'(u_enc.u_in.group_r) - 1'b1;
+    end
+    if (u_enc.u_par.t_valid_r) begin
+      words_owned = words_owned + frame_words(u_enc.u_par.t_frame_r);
+    end
+    for (int stage = 0; stage <= PAR_STAGES; stage++) begin
+      if (u_enc.u_par.valid_r[stage]) begin
+        words_owned = words_owned + frame_words(u_enc.u_par.stage_frame_r[stage]);
+      end
+    end
+    if (u_enc.u_out.cur_valid_r) begin
+      words_owned = words_owned + info_words(u_enc.u_out.cur_info_rem_r);
+    end
+  end
+
+  // work left
+  always_comb begin
+    work = WORK_W'(u_enc.u_out.count_r) + WORK_W'(2 * u_enc.u_out.asm_valid_r);
+    if (u_enc.u_out.cur_valid_r) begin
+      work = work + WORK_W'(BEAT_WORK) * WORK_W'((u_enc.u_out.cur_rem_r + REM_W'(BEAT_BITS - 1)) >> GROUP_SHIFT);
+    end
+    for (int stage = 0; stage <= PAR_STAGES; stage++) begin
+      if (u_enc.u_par.valid_r[stage]) begin
+        work = work + WORK_W'(CUR_WORK + 1 + PAR_STAGES - stage);
+      end
+    end
+    if (u_enc.u_par.t_valid_r) begin
+      work = work + WORK_W'(T_WORK);
+    end
+    if (u_enc.u_acc.x_valid_r) begin
+      if (u_enc.u_acc.x_last_r) begin
+        work = work + WORK_W'(LAST_WORK);
+      end
+    end
+    if (u_enc.u_in.open_r) begin
+      work = work + WORK_W'(FRAME_WORK)
+           + WORK_W'(GROUP_WORK) * WORK_W'(last_group(u_enc.u_in.frame_r) - u_enc.u_in.group_r);
+    end
+    for (int k = 0; k < IN_DEPTH; k++) begin
+      if ((k < 32'(u_enc.u_in.count_r)) && u_enc.u_in.tag_r[u_enc.u_in.rd_ptr_r+2'(k)].first
+          && !((k == 0) && head_split)) begin
+        work = work + WORK_W'(FRAME_WORK)
+             + WORK_W'(GROUP_WORK) * WORK_W'(last_group(u_enc.u_in.tag_r[u_enc.u_in.rd_ptr_r+2'(k)].frame));
+      end
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      int parity_bits;
+
+      // frame settings as the header lookup gives them
+      for (int k = 0; k < IN_DEPTH; k++) begin
+        if ((k < 32'(u_enc.u_in.count_r)) && u_enc.u_in.tag_r[u_enc.u_in.rd_ptr_r+2'(k)].first) begin
+          assert (frame_sane(u_enc.u_in.tag_r[u_enc.u_in.rd_ptr_r+2'(k)].frame));
+        end
+      end
+      if (u_enc.u_in.open_r) begin
+        assert (frame_sane(u_enc.u_in.frame_r));
+        assert (u_enc.u_in.group_r != '0);
+        assert (u_enc.u_in.group_r <= last_group(u_enc.u_in.frame_r));
+      end
+      if (u_enc.u_par.t_valid_r) begin
+        assert (frame_sane(u_enc.u_par.t_frame_r));
+      end
+      for (int stage = 0; stage <= PAR_STAGES; stage++) begin
+        if (u_enc.u_par.valid_r[stage]) begin
+          assert (frame_sane(u_enc.u_par.stage_frame_r[stage]));
+        end
+      end
+
+      // group stage against the frame being split
+      if (u_enc.u_acc.x_valid_r) begin
+        assert (frame_sane(u_enc.u_acc.x_frame_r));
+        assert (u_enc.u_acc.x_index_r <= last_group(u_enc.u_acc.x_frame_r));
+        assert (u_enc.u_acc.x_first_r == (u_enc.u_acc.x_index_r == '0));
+        assert (u_enc.u_acc.x_last_r == (u_enc.u_acc.x_index_r == last_group(u_enc.u_acc.x_frame_r)));
+        if (u_enc.u_acc.x_last_r) begin
+          assert (!u_enc.u_in.open_r);
+        end else begin
+          assert (u_enc.u_in.group_r == u_enc.u_acc.x_index_r + 1'b1);
+          assert (u_enc.u_in.frame_r.info_bits == u_enc.u_acc.x_frame_r.info_bits);
+          assert (u_enc.u_in.frame_r.rows == u_enc.u_acc.x_frame_r.rows);
+          assert (u_enc.u_in.frame_r.punct == u_enc.u_acc.x_frame_r.punct);
+        end
+      end
+      if (u_enc.u_acc.flush_r) begin
+        if (u_enc.u_acc.x_valid_r) begin
+          assert (u_enc.u_acc.x_first_r);
+        end else begin
+          assert (!u_enc.u_in.open_r);
+        end
+      end
+
+      // output frame
+      parity_bits = int'(u_enc.u_out.cur_rem_r) - int'(u_enc.u_out.cur_info_rem_r);
+      if (u_enc.u_out.cur_valid_r) begin
+        assert (u_enc.u_out.cur_rem_r != '0);
+        assert (32'(u_enc.u_out.cur_rem_r) <= NUM_COLS * Z);
+        assert (parity_bits >= MIN_ROWS * Z);
+        assert (parity_bits <= MAX_ROWS * Z);
+      end
+
+      // information words
+      assert (32'(u_enc.word_count_r) <= WORDS);
+      assert (WORK_W'(u_enc.word_count_r) + WORK_W'(u_enc.u_acc.flush_r) == words_owned);
+
+      // every quiet cycle lowers the work left
+      assert (32'(u_record.quiet_r) + 32'(work) <= QUIET);
+
+      // after QUIET quiet cycles every accepted frame has left
+      assert (drain_ok);
     end
   end
 `endif
@@ -348,6 +551,7 @@ module btn_enc_formal
       cover (ref_dec && (out_seq == SEQ_W'(2)));
       cover (cw_tvalid && cw_tuser[TUSER_CW_W-1] && (out_seq == SEQ_W'(1)));
       cover (header && i_abort && u_record.in_frame_r);
+      cover (i_abort && abort_next_r && in_frame && (hdr_seq == SEQ_W'(2)));
     end
   end
 `endif

@@ -8,7 +8,7 @@ SBY ?= sby
 FORMAL_RUNS := rob_trx rob_rx2 disp_trx disp_rx2 ctab core stat lbuf_trx lbuf_rx2
 FORMAL_RUNS += statcap_trxs0 statcap_trxs1 statcap_rx2s0 statcap_rx2s1
 FORMAL_RUNS += csr_trx csr_rx2
-FORMAL_RUNS += ing_trx ing_rx2s0 ing_rx2s1 gov enc
+FORMAL_RUNS += ing_trx ing_rx2s0 ing_rx2s1 gov enc encdrain
 FORMAL_TIMEOUT ?= 600
 
 # Bounded runs in which every cover statement of the wrappers must be reached
