@@ -480,6 +480,9 @@ units) proves the following at Z = 4 with two codes:
 - A bank release comes exactly in the cycle after the last coded beat of a
   frame is accepted, with that frame's bank, so every frame releases its
   reference once.
+- TREADY is low in a cycle in which an abort closes a frame, when the abort
+  follows its look-ahead by one cycle as the register block raises them.
+  This is the rule that ``statcap`` assumes of the encoder input.
 
 Each header carries in its MCS entry field the number of good headers before
 it, modulo 16, so a frame out of order shows on the coded TUSER. The map is
@@ -489,13 +492,60 @@ frame (output queue, assembly register, frame being issued, parity stages,
 row sum stage, group stage, frame being split and input queue) to the record,
 oldest first. Every accepted frame that has not left is therefore held in
 order by the stages, and none is dropped or overwritten inside the encoder.
-That a held frame also leaves is not proven (see Parts left out).
+That a held frame also leaves is proven by ``encdrain``, below.
 
 The wrapper assumes that a valid MCS entry has a shortening of whole bytes up
 to 16Z, that a valid code is one of the built codes with 4 to 10 rows, and
 reset in the first cycle only. The abort is free, with or without its
 look-ahead, and so are the code-table words. The memories are mapped to
 flops before the proof, so the data bits that no property reads drop out.
+
+``encdrain`` proves that the encoder empties. A quiet cycle is one in which
+the input is between frames, TVALID is low and the coded stream's TREADY is
+high. After 291 quiet cycles in a row, every accepted frame has left. Before
+the quiet stretch the source and TREADY are free, so the bound holds from
+every state the encoder can reach, including one with every stage full. The run uses the
+wrapper and environment of ``enc`` and takes the order properties and their
+helper invariants, which ``enc`` proves, as assumptions. Its own invariants
+are:
+
+- Every frame held by a stage has settings that the header lookup can give
+  (4 to 10 rows, at least one information bit, and at most 40Z information
+  and parity bits together). The frame being split is at a group from 1 to
+  its last one.
+- The group stage agrees with the frame being split. Its group number is 0
+  exactly for a first group and is the frame's last group exactly for a last
+  group. After any other group the input is one group further on in the same
+  frame, and after a last group no frame is being split. A pending flush of
+  a frame's last word meets only a first group or an empty group stage with
+  no frame being split.
+- The frame being issued has 1 to 40Z bits left, of which 4Z to 10Z are
+  parity bits.
+- The information word queue holds exactly the words the frames own, less a
+  pending flush. A frame past the row sums owns every word its coded beats
+  will read, the frame being issued the words of the beats it has still to
+  issue, and the frame in the row sums those it has written. The queue is
+  therefore never full while no frame is past the row sums, so a full queue
+  cannot stop the group stage for good.
+- A weighted count of the work left falls in every quiet cycle, and the
+  count plus the quiet cycles so far never exceeds 291.
+
+The weights are 1 for a beat in the output queue, 2 for the assembly
+register, 3 for each beat the frame being issued has still to issue, 21 - k
+for a frame in parity stage k (0 to 5), 22 for the row sum stage and 23 for a
+last group in the group stage. A frame still to be split counts 24, plus 1
+for each of its groups after the next one. Any other group in the group
+stage counts nothing, because in a quiet cycle it leaves only as the next
+group of its frame comes in. Every move towards the output lowers the count,
+and in a quiet cycle the most advanced frame, group or beat can always move.
+With a bound of 290 the induction step fails, so 291 is the smallest bound
+that this count proves. The twin ``a_enc_drain`` waits only 256 quiet
+cycles, so in simulation it is the stricter check.
+
+A first attempt put a work count and a count of the queued words into the
+``enc`` run itself, and its induction step had not finished after about 24
+minutes at a load average near 27. In a run of its own, with the order
+invariants assumed, the induction closes at depth 1.
 
 Results
 -------
@@ -554,8 +604,14 @@ ing_trx       btn_ing       TRX    k-induction, Bitwuzla   1      pass    11 s  
 ing_rx2s0     btn_ing       RX2    k-induction, Bitwuzla   1      pass    11 s     8 s
 ing_rx2s1     btn_ing       RX2    k-induction, Bitwuzla   1      pass    11 s     7 s
 gov           btn_gov       both   k-induction, Yices      1      pass    2 s      1 s
-enc           btn_enc       TRX    k-induction, Bitwuzla   1      pass    22 s     20 s
+enc           btn_enc       TRX    k-induction, Bitwuzla   1      pass    18 s     14 s
+encdrain      btn_enc       TRX    k-induction, Bitwuzla   1      pass    45 s     36 s
 ============  ============  =====  ======================  =====  ======  =======  =======
+
+The two encoder rows were taken again after the abort rule and ``encdrain``
+were added, from one run of ``make formal-enc`` and one of ``make
+formal-encdrain``, one after the other, at a load average near 26. The
+largest of them used less than 60 MB.
 
 We checked that the statistics, buffer and core wrappers can fail. Each was
 run in bounded mode on a copy of the RTL outside the repository with one
@@ -595,9 +651,29 @@ Limit 9      gov        The limit is 9 with no step entered   2 (range)      2 (
 Hysteresis   gov        A step is left only below the         3 (return)     3 (return)
                         threshold less twice the hysteresis
 Lost frame   enc        A parity stage moves into a full one  15 (helper)    18 (order)
+Abort beat   enc        TREADY is not held low for an abort   2 (abort)      2 (abort)
 Release      enc        A release follows every coded beat    15 (release)   15 (release)
 Bad header   enc        A bad header raises a reference       1 (reference)  1 (reference)
 ===========  =========  ====================================  =============  ===============
+
+A drain fault cannot show within 20 steps, because the quiet stretch alone
+takes 291 cycles, so ``encdrain`` was checked by its induction step on
+copies of the RTL and wrapper outside the repository. Each run below ended
+with a failed induction step (result unknown) on the assertion named, where
+the unchanged run passes.
+
+==========  ===============================================  ==============
+Fault       Change in the copy                               Assertion
+==========  ===============================================  ==============
+Deadlock    The last parity stage offers its frame only       work count
+            while the first stage is empty, so six full
+            stages stop for good
+No flush    The last word of a frame is never written        word count
+Bound       QUIET is 290 instead of 291                      work count
+==========  ===============================================  ==============
+
+``enc`` passed on the deadlock copy, because the fault loses, duplicates and
+reorders no frame. Only the drain proof finds it.
 
 Every cover statement was reached in one run of ``make formal-cover``
 (105 s in all, same machine and load). ``csr_cover`` (RX2) was added later
@@ -652,11 +728,14 @@ cover_ingrx2  The same four covers on RX2 port 1             1,2,
 cover_enc     Beat in an abort cycle that opens a frame      2
 cover_enc     Coded beat of the second frame, length error   17
 cover_enc     Second bank release                            20
+cover_enc     Abort after its look-ahead that closes the     3
+              third frame
 ============  =============================================  =====
 
 The four new cover runs (``cover_gov``, ``cover_ingtrx``, ``cover_ingrx2``
 and ``cover_enc``) ran side by side at a load average near 20 and took
-2 s, 29 s, 31 s and 38 s.
+2 s, 29 s, 31 s and 38 s. ``cover_enc`` ran again on its own after the abort
+cover was added and took 8 s at a load average near 26.
 
 Helper invariants are assertions in the same wrappers, so they are proven
 together with the properties. The ROB proof ties every entry to a record of
@@ -698,16 +777,14 @@ Parts left out
   the parity realignment are not checked. Its abort and MCS entry rules are
   rules of the register block that no proof covers, because ``csr`` does not
   check the abort outputs or the MCS_SHADOW range checks.
-- ``enc`` proves order, references and releases, but not progress. A frame
-  that stayed in the encoder for good would not be found, and the quiet
-  stretch check of its twin (``a_enc_drain``, 256 cycles) runs in simulation
-  only. A progress proof with a weighted work count, as in ``ing``, together
-  with a count of the words in the information queue, was tried. Its
-  induction step had not finished after about 24 minutes at a load average
-  near 27 and was stopped. TDATA is 0 and the code-table words are free, so
-  coded bits are not checked, which the encoder testbench does against the
-  model. The TREADY rule that ``statcap`` assumes at an abort is proven for
-  the ingress ports and not for the encoder input.
+- ``enc`` and ``encdrain`` run at Z = 4 with two codes. TDATA is 0 and the
+  code-table words are free, so coded bits are not checked, which the
+  encoder testbench does against the model. The drain bound holds only for a
+  quiet stretch with TREADY high in every cycle. A stretch with TREADY low
+  in some cycles is not covered, and neither is a frame that the source
+  leaves open. The TREADY rule at an abort is proven for an abort that
+  follows its look-ahead. The pairing of the two is a register block rule
+  that ``csr`` does not check, as for the ingress ports.
 - ``gov`` leaves the floor of 2 to ``btn_core`` and the wait rule to the
   logic that drives the core wait input.
 - ``lbuf`` runs with 4 slots instead of 16. The wrapper follows the FIFO
@@ -808,8 +885,8 @@ at Z = 16 with every twin bound, scheduling tests included, through
 load average near 25), and no twin fired. The encoder testbench ran its
 seven sets at Z = 16 (those of ``make enc-test``, without the duplex run)
 with ``btn_enc_sva`` bound, and all seven passed. ``a_drain`` waits the 96
-quiet cycles of the proof. ``a_enc_drain`` waits 256, a figure chosen for
-simulation and not proven. The encoder testbench was also built at Z = 16
+quiet cycles of the proof. ``a_enc_drain`` waits 256, fewer than the 291
+that ``encdrain`` proves at Z = 4, so it checks more than the proof does. The encoder testbench was also built at Z = 16
 from a copy of the RTL outside the repository with the release fault of the
 proof table, with ``+verilator+error+limit`` raised. In the ``rates`` set
 ``a_release_after_last`` fired 960 times, and no other twin fired.
