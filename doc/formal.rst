@@ -502,12 +502,12 @@ flops before the proof, so the data bits that no property reads drop out.
 
 ``encdrain`` proves that the encoder empties. A quiet cycle is one in which
 the input is between frames, TVALID is low and the coded stream's TREADY is
-high. After 291 quiet cycles in a row, every accepted frame has left. Before
+high. After 185 quiet cycles in a row, every accepted frame has left. Before
 the quiet stretch the source and TREADY are free, so the bound holds from
-every state the encoder can reach, including one with every stage full. The run uses the
-wrapper and environment of ``enc`` and takes the order properties and their
-helper invariants, which ``enc`` proves, as assumptions. Its own invariants
-are:
+every state the encoder can reach, including one with every stage full. The
+run uses the wrapper and environment of ``enc`` and takes the order
+properties and their helper invariants, which ``enc`` proves, as assumptions.
+Its own invariants are:
 
 - Every frame held by a stage has settings that the header lookup can give
   (4 to 10 rows, at least one information bit, and at most 40Z information
@@ -528,19 +528,26 @@ are:
   therefore never full while no frame is past the row sums, so a full queue
   cannot stop the group stage for good.
 - A weighted count of the work left falls in every quiet cycle, and the
-  count plus the quiet cycles so far never exceeds 291.
+  count plus the quiet cycles so far never exceeds 185.
 
-The weights are 1 for a beat in the output queue, 2 for the assembly
-register, 3 for each beat the frame being issued has still to issue, 21 - k
-for a frame in parity stage k (0 to 5), 22 for the row sum stage and 23 for a
-last group in the group stage. A frame still to be split counts 24, plus 1
-for each of its groups after the next one. Any other group in the group
-stage counts nothing, because in a quiet cycle it leaves only as the next
-group of its frame comes in. Every move towards the output lowers the count,
-and in a quiet cycle the most advanced frame, group or beat can always move.
-With a bound of 290 the induction step fails, so 291 is the smallest bound
-that this count proves. The twin ``a_enc_drain`` waits only 256 quiet
-cycles, so in simulation it is the stricter check.
+The output counts the cycles it needs to send what it holds with TREADY high.
+That is one cycle for each beat in the output queue, in the assembly register
+or still to be issued, plus up to two cycles in which the queue is empty
+while the first beats move up. There are two such cycles when the queue and
+the assembly register are empty and beats are left to issue, and one when the
+queue is empty and the assembly register full, or when one beat is queued,
+the assembly register is empty and beats are left to issue. A frame that
+enters the output adds at most its five beats and two such cycles, so a frame
+in parity stage k (0 to 5) counts 13 - k. The row sum stage counts 14 and a
+last group in the group stage 15. A frame still to be split counts 16, plus 1
+for each of its groups after the next one. Any other group in the group stage
+counts nothing, because in a quiet cycle it leaves only as the next group of
+its frame comes in. The output count falls by one in every quiet cycle in
+which the output holds anything, every other move towards the output lowers
+the count, and in a quiet cycle the most advanced frame or group can always
+move. With a bound of 184 the induction step fails, so 185 is the smallest
+bound that this count proves. The twin ``a_enc_drain`` waits 256 quiet
+cycles, so the proof covers it at Z = 4.
 
 A first attempt put a work count and a count of the queued words into the
 ``enc`` run itself, and its induction step had not finished after about 24
@@ -604,14 +611,14 @@ ing_trx       btn_ing       TRX    k-induction, Bitwuzla   1      pass    11 s  
 ing_rx2s0     btn_ing       RX2    k-induction, Bitwuzla   1      pass    11 s     8 s
 ing_rx2s1     btn_ing       RX2    k-induction, Bitwuzla   1      pass    11 s     7 s
 gov           btn_gov       both   k-induction, Yices      1      pass    2 s      1 s
-enc           btn_enc       TRX    k-induction, Bitwuzla   1      pass    18 s     14 s
-encdrain      btn_enc       TRX    k-induction, Bitwuzla   1      pass    45 s     36 s
+enc           btn_enc       TRX    k-induction, Bitwuzla   1      pass    19 s     14 s
+encdrain      btn_enc       TRX    k-induction, Bitwuzla   1      pass    23 s     20 s
 ============  ============  =====  ======================  =====  ======  =======  =======
 
 The two encoder rows were taken again after the abort rule and ``encdrain``
 were added, from one run of ``make formal-enc`` and one of ``make
-formal-encdrain``, one after the other, at a load average near 26. The
-largest of them used less than 60 MB.
+formal-encdrain``, one after the other, at a load average near 22. Neither
+used more than 60 MB.
 
 We checked that the statistics, buffer and core wrappers can fail. Each was
 run in bounded mode on a copy of the RTL outside the repository with one
@@ -657,7 +664,7 @@ Bad header   enc        A bad header raises a reference       1 (reference)  1 (
 ===========  =========  ====================================  =============  ===============
 
 A drain fault cannot show within 20 steps, because the quiet stretch alone
-takes 291 cycles, so ``encdrain`` was checked by its induction step on
+takes 185 cycles, so ``encdrain`` was checked by its induction step on
 copies of the RTL and wrapper outside the repository. Each run below ended
 with a failed induction step (result unknown) on the assertion named, where
 the unchanged run passes.
@@ -668,8 +675,8 @@ Fault       Change in the copy                               Assertion
 Deadlock    The last parity stage offers its frame only       work count
             while the first stage is empty, so six full
             stages stop for good
-No flush    The last word of a frame is never written        word count
-Bound       QUIET is 290 instead of 291                      work count
+No flush    The last word of a frame is never written        flush helper
+Bound       QUIET is 184 instead of 185                      work count
 ==========  ===============================================  ==============
 
 ``enc`` passed on the deadlock copy, because the fault loses, duplicates and
@@ -735,7 +742,7 @@ cover_enc     Abort after its look-ahead that closes the     3
 The four new cover runs (``cover_gov``, ``cover_ingtrx``, ``cover_ingrx2``
 and ``cover_enc``) ran side by side at a load average near 20 and took
 2 s, 29 s, 31 s and 38 s. ``cover_enc`` ran again on its own after the abort
-cover was added and took 8 s at a load average near 26.
+cover was added and took 6 s at a load average near 22.
 
 Helper invariants are assertions in the same wrappers, so they are proven
 together with the properties. The ROB proof ties every entry to a record of
@@ -885,8 +892,8 @@ at Z = 16 with every twin bound, scheduling tests included, through
 load average near 25), and no twin fired. The encoder testbench ran its
 seven sets at Z = 16 (those of ``make enc-test``, without the duplex run)
 with ``btn_enc_sva`` bound, and all seven passed. ``a_drain`` waits the 96
-quiet cycles of the proof. ``a_enc_drain`` waits 256, fewer than the 291
-that ``encdrain`` proves at Z = 4, so it checks more than the proof does. The encoder testbench was also built at Z = 16
+quiet cycles of the proof. ``a_enc_drain`` waits 256, more than the 185
+that ``encdrain`` proves at Z = 4. The encoder testbench was also built at Z = 16
 from a copy of the RTL outside the repository with the release fault of the
 proof table, with ``+verilator+error+limit`` raised. In the ``rates`` set
 ``a_release_after_last`` fired 960 times, and no other twin fired.

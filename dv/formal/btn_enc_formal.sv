@@ -14,7 +14,7 @@ module btn_enc_formal
 #(
     parameter  int Z         = 4,
     parameter  int NUM_CODES = 2,
-    parameter  int QUIET     = 291,  // least value for which the drain induction closes
+    parameter  int QUIET     = 185,  // least value for which the drain induction closes
     localparam int IN_KEEP_W = COLS_PER_BEAT * Z / 8
 ) (
     input logic i_clk,
@@ -374,18 +374,20 @@ module btn_enc_formal
   localparam int WORDS = 32;  // information word queue
   localparam int WORK_W = 16;
 
-  // Work weights. Every move of a frame, group or beat towards the output
-  // lowers the count by one at least, and in a quiet cycle something always
-  // moves. A frame in the output stage counts 3 for each beat still to issue,
-  // so a parity stage must count more than the longest frame there. A group
-  // other than the last counts nothing in the group stage, because in a
-  // quiet cycle it leaves only as the next group of its frame comes in.
-  localparam int BEAT_WORK = 3;
-  localparam int CUR_WORK = BEAT_WORK * NUM_COLS * Z / BEAT_BITS;
-  localparam int T_WORK = CUR_WORK + PAR_STAGES + 2;
+  // Work weights. The output counts the cycles it needs to send what it
+  // holds with TREADY high, which is one a beat plus up to two cycles in
+  // which its queue is empty. Every other move of a frame or group towards
+  // the output lowers the count by one at least, and in a quiet cycle
+  // something always moves. A frame entering the output adds its beats and
+  // two empty cycles at most, and the last parity stage counts one more. A
+  // group other than the last counts nothing in the group stage, because in
+  // a quiet cycle it leaves only as the next group of its frame comes in.
+  localparam int FRAME_BEATS = NUM_COLS * Z / BEAT_BITS;
+  localparam int LOAD_WORK = FRAME_BEATS + 3;  // frame in the last parity stage
+  localparam int T_WORK = LOAD_WORK + PAR_STAGES + 1;
   localparam int LAST_WORK = T_WORK + 1;  // last group in the group stage
-  localparam int GROUP_WORK = 1;  // group still to leave the input
-  localparam int FRAME_WORK = LAST_WORK + 1;  // last group still to leave the input
+  localparam int FRAME_WORK = LAST_WORK + 1;  // frame still to be split
+  localparam int GROUP_WORK = 1;  // each group of such a frame after its next one
 
   typedef logic signed [REM_W-1:0] rem_t;
 
@@ -444,14 +446,31 @@ module btn_enc_formal
   end
 
   // work left
+  logic [WORK_W-1:0] cur_beats;
+  logic [WORK_W-1:0] out_idle;  // cycles without a coded beat before the queue runs
+
   always_comb begin
-    work = WORK_W'(u_enc.u_out.count_r) + WORK_W'(2 * u_enc.u_out.asm_valid_r);
+    cur_beats = '0;
     if (u_enc.u_out.cur_valid_r) begin
-      work = work + WORK_W'(BEAT_WORK) * WORK_W'((u_enc.u_out.cur_rem_r + REM_W'(BEAT_BITS - 1)) >> GROUP_SHIFT);
+      cur_beats = WORK_W'((u_enc.u_out.cur_rem_r + REM_W'(BEAT_BITS - 1)) >> GROUP_SHIFT);
     end
+    out_idle = '0;
+    if (u_enc.u_out.count_r == '0) begin
+      if (u_enc.u_out.asm_valid_r) begin
+        out_idle = WORK_W'(1);
+      end else if (cur_beats != '0) begin
+        out_idle = WORK_W'(2);
+      end
+    end else if ((u_enc.u_out.count_r == 1) && !u_enc.u_out.asm_valid_r && (cur_beats != '0)) begin
+      out_idle = WORK_W'(1);
+    end
+  end
+
+  always_comb begin
+    work = WORK_W'(u_enc.u_out.count_r) + WORK_W'(u_enc.u_out.asm_valid_r) + cur_beats + out_idle;
     for (int stage = 0; stage <= PAR_STAGES; stage++) begin
       if (u_enc.u_par.valid_r[stage]) begin
-        work = work + WORK_W'(CUR_WORK + 1 + PAR_STAGES - stage);
+        work = work + WORK_W'(LOAD_WORK + PAR_STAGES - stage);
       end
     end
     if (u_enc.u_par.t_valid_r) begin
