@@ -892,11 +892,19 @@ at Z = 16 with every twin bound, scheduling tests included, through
 load average near 25), and no twin fired. The encoder testbench ran its
 seven sets at Z = 16 (those of ``make enc-test``, without the duplex run)
 with ``btn_enc_sva`` bound, and all seven passed. ``a_drain`` waits the 96
-quiet cycles of the proof. ``a_enc_drain`` waits 256, more than the 185
-that ``encdrain`` proves at Z = 4. The encoder testbench was also built at Z = 16
+quiet cycles of the proof. ``a_enc_drain`` waits 256, more than the 185 that
+``encdrain`` proves at Z = 4. The encoder testbench was also built at Z = 16
 from a copy of the RTL outside the repository with the release fault of the
 proof table, with ``+verilator+error+limit`` raised. In the ``rates`` set
 ``a_release_after_last`` fired 960 times, and no other twin fired.
+
+``a_enc_abort_stall`` was added with the abort rule of ``enc``. The encoder
+testbench ran its seven sets at Z = 16 with it bound, and all seven passed.
+A Verilator lint of the TRX top-level testbench at Z = 16 with every twin
+bound was clean, but the top-level tests have not run with it. On a copy of
+the RTL outside the repository whose input keeps TREADY high after the
+look-ahead, it fired in the ``errors`` set, in the cycle in which the
+testbench reported TREADY high at a warned abort.
 
 ========================  ==============  ============================================
 Assertion                 Bound into      Check
@@ -996,4 +1004,6 @@ a_release_after_last      btn_enc         A release exactly one cycle after a la
                                           coded beat, with its bank
 a_enc_drain               btn_enc         After 256 quiet cycles every accepted frame
                                           has left
+a_enc_abort_stall         btn_enc         TREADY low in a cycle in which an abort that
+                                          follows its look-ahead closes a frame
 ========================  ==============  ============================================

@@ -6,6 +6,7 @@ bind btn_enc btn_enc_sva u_enc_sva (
     .i_tlast(i_enc_tlast),
     .i_tuser(i_enc_tuser),
     .i_abort(i_abort),
+    .i_abort_next(i_abort_next),
     .i_map(i_map),
     .i_code_cfg(i_code_cfg),
     .i_ref_inc(o_ref_inc),

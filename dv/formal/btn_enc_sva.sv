@@ -1,4 +1,4 @@
-// Frame order and bank release checks of the encoder, bound in for simulation.
+// Frame order, bank release, drain and abort checks of the encoder, bound in for simulation.
 module btn_enc_sva
   import btn_pkg::*;
 (
@@ -9,6 +9,7 @@ module btn_enc_sva
     input logic                                      i_tlast,
     input logic      [TUSER_IN_W-1:0]                i_tuser,
     input logic                                      i_abort,
+    input logic                                      i_abort_next,
     input mcs_map_t                                  i_map,
     input code_cfg_t [ NUM_BANKS-1:0][MAX_CODES-1:0] i_code_cfg,
     input logic                                      i_ref_inc,
@@ -24,6 +25,7 @@ module btn_enc_sva
   localparam int SEQ_W = 8;
 
   // FRAME RECORD
+  logic in_frame;
   logic ref_ok;
   logic beat_ok;
   logic release_ok;
@@ -49,7 +51,7 @@ module btn_enc_sva
       .i_cw_tuser(i_cw_tuser),
       .i_ref_dec(i_ref_dec),
       .i_ref_dec_bank(i_ref_dec_bank),
-      .o_in_frame(),
+      .o_in_frame(in_frame),
       .o_header(),
       .o_good(),
       .o_hdr_seq(),
@@ -73,5 +75,9 @@ module btn_enc_sva
 
   a_enc_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_ok);
+
+  a_enc_abort_stall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_abort && $past(i_abort_next) && in_frame |-> !i_tready);
 
 endmodule
