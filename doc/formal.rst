@@ -500,14 +500,17 @@ reset in the first cycle only. The abort is free, with or without its
 look-ahead, and so are the code-table words. The memories are mapped to
 flops before the proof, so the data bits that no property reads drop out.
 
-``encdrain`` proves that the encoder empties. A quiet cycle is one in which
-the input is between frames, TVALID is low and the coded stream's TREADY is
-high. After 185 quiet cycles in a row, every accepted frame has left. Before
-the quiet stretch the source and TREADY are free, so the bound holds from
-every state the encoder can reach, including one with every stage full. The
-run uses the wrapper and environment of ``enc`` and takes the order
-properties and their helper invariants, which ``enc`` proves, as assumptions.
-Its own invariants are:
+``encdrain`` proves that the encoder empties. The input is idle in a cycle in
+which it is between frames and TVALID is low, and an idle cycle is ready when
+the coded stream's TREADY is high as well. After 185 ready cycles with the
+input idle since it was last busy, every accepted frame has left, however
+many idle cycles with TREADY low come between them. A quiet stretch of the
+record (idle and ready cycles in a row) is the special case without such
+cycles, so 185 quiet cycles suffice too. Before the input goes idle the
+source and TREADY are free, so the bound holds from every state the encoder
+can reach, including one with every stage full. The run uses the wrapper and
+environment of ``enc`` and takes the order properties and their helper
+invariants, which ``enc`` proves, as assumptions. Its own invariants are:
 
 - Every frame held by a stage has settings that the header lookup can give
   (4 to 10 rows, at least one information bit, and at most 40Z information
@@ -527,8 +530,9 @@ Its own invariants are:
   issue, and the frame in the row sums those it has written. The queue is
   therefore never full while no frame is past the row sums, so a full queue
   cannot stop the group stage for good.
-- A weighted count of the work left falls in every quiet cycle, and the
-  count plus the quiet cycles so far never exceeds 185.
+- A weighted count of the work left falls in every ready cycle and does not
+  rise in an idle cycle with TREADY low. The count plus the ready cycles so
+  far never exceeds 185.
 
 The output counts the cycles it needs to send what it holds with TREADY high.
 That is one cycle for each beat in the output queue, in the assembly register
@@ -541,13 +545,14 @@ enters the output adds at most its five beats and two such cycles, so a frame
 in parity stage k (0 to 5) counts 13 - k. The row sum stage counts 14 and a
 last group in the group stage 15. A frame still to be split counts 16, plus 1
 for each of its groups after the next one. Any other group in the group stage
-counts nothing, because in a quiet cycle it leaves only as the next group of
-its frame comes in. The output count falls by one in every quiet cycle in
-which the output holds anything, every other move towards the output lowers
-the count, and in a quiet cycle the most advanced frame or group can always
-move. With a bound of 184 the induction step fails, so 185 is the smallest
-bound that this count proves. The twin ``a_enc_drain`` waits 256 quiet
-cycles, so the proof covers it at Z = 4.
+counts nothing, because with the input idle it leaves only as the next group
+of its frame comes in. The output count falls by one in every ready cycle in
+which the output holds anything and does not rise in a cycle with TREADY low,
+every other move towards the output lowers the count, and in a ready cycle
+the most advanced frame or group can always move. With a bound of 184 the
+induction step fails, so 185 is the smallest bound that this count proves.
+The twin ``a_enc_drain`` waits 256 quiet cycles, so the proof covers it
+at Z = 4.
 
 A first attempt put a work count and a count of the queued words into the
 ``enc`` run itself, and its induction step had not finished after about 24
@@ -612,12 +617,12 @@ ing_rx2s0     btn_ing       RX2    k-induction, Bitwuzla   1      pass    11 s  
 ing_rx2s1     btn_ing       RX2    k-induction, Bitwuzla   1      pass    11 s     7 s
 gov           btn_gov       both   k-induction, Yices      1      pass    2 s      1 s
 enc           btn_enc       TRX    k-induction, Bitwuzla   1      pass    19 s     14 s
-encdrain      btn_enc       TRX    k-induction, Bitwuzla   1      pass    23 s     20 s
+encdrain      btn_enc       TRX    k-induction, Bitwuzla   1      pass    45 s     36 s
 ============  ============  =====  ======================  =====  ======  =======  =======
 
 The two encoder rows were taken again after the abort rule and ``encdrain``
 were added, from one run of ``make formal-enc`` and one of ``make
-formal-encdrain``, one after the other, at a load average near 22. Neither
+formal-encdrain``, one after the other, at a load average near 20. Neither
 used more than 60 MB.
 
 We checked that the statistics, buffer and core wrappers can fail. Each was
@@ -663,7 +668,7 @@ Release      enc        A release follows every coded beat    15 (release)   15 
 Bad header   enc        A bad header raises a reference       1 (reference)  1 (reference)
 ===========  =========  ====================================  =============  ===============
 
-A drain fault cannot show within 20 steps, because the quiet stretch alone
+A drain fault cannot show within 20 steps, because the idle stretch alone
 takes 185 cycles, so ``encdrain`` was checked by its induction step on
 copies of the RTL and wrapper outside the repository. Each run below ended
 with a failed induction step (result unknown) on the assertion named, where
@@ -786,10 +791,9 @@ Parts left out
   check the abort outputs or the MCS_SHADOW range checks.
 - ``enc`` and ``encdrain`` run at Z = 4 with two codes. TDATA is 0 and the
   code-table words are free, so coded bits are not checked, which the
-  encoder testbench does against the model. The drain bound holds only for a
-  quiet stretch with TREADY high in every cycle. A stretch with TREADY low
-  in some cycles is not covered, and neither is a frame that the source
-  leaves open. The TREADY rule at an abort is proven for an abort that
+  encoder testbench does against the model. The drain bound holds only while
+  the input stays idle, so it says nothing of a frame that the source leaves
+  open, or of how long a frame waits while later frames keep arriving. The TREADY rule at an abort is proven for an abort that
   follows its look-ahead. The pairing of the two is a register block rule
   that ``csr`` does not check, as for the ingress ports.
 - ``gov`` leaves the floor of 2 to ``btn_core`` and the wait rule to the

@@ -376,12 +376,13 @@ module btn_enc_formal
 
   // Work weights. The output counts the cycles it needs to send what it
   // holds with TREADY high, which is one a beat plus up to two cycles in
-  // which its queue is empty. Every other move of a frame or group towards
-  // the output lowers the count by one at least, and in a quiet cycle
-  // something always moves. A frame entering the output adds its beats and
-  // two empty cycles at most, and the last parity stage counts one more. A
-  // group other than the last counts nothing in the group stage, because in
-  // a quiet cycle it leaves only as the next group of its frame comes in.
+  // which its queue is empty, and a cycle with TREADY low never raises that.
+  // Every other move of a frame or group towards the output lowers the count
+  // by one at least, and in a ready cycle something always moves. A frame
+  // entering the output adds its beats and two empty cycles at most, and the
+  // last parity stage counts one more. A group other than the last counts
+  // nothing in the group stage, because with the input idle it leaves only
+  // as the next group of its frame comes in.
   localparam int FRAME_BEATS = NUM_COLS * Z / BEAT_BITS;
   localparam int LOAD_WORK = FRAME_BEATS + 3;  // frame in the last parity stage
   localparam int T_WORK = LOAD_WORK + PAR_STAGES + 1;
@@ -442,6 +443,19 @@ module btn_enc_formal
     end
     if (u_enc.u_out.cur_valid_r) begin
       words_owned = words_owned + info_words(u_enc.u_out.cur_info_rem_r);
+    end
+  end
+
+  // Ready cycles since the input was last busy. The input is idle between
+  // frames with TVALID low, and an idle cycle is ready with TREADY high.
+  // Idle cycles with TREADY low neither count nor clear the count.
+  logic [$clog2(QUIET+1)-1:0] ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || in_frame || i_tvalid) begin
+      ready_r <= '0;
+    end else if (i_cw_tready && (32'(ready_r) < QUIET)) begin
+      ready_r <= ready_r + 1'b1;
     end
   end
 
@@ -554,10 +568,15 @@ module btn_enc_formal
       assert (32'(u_enc.word_count_r) <= WORDS);
       assert (WORK_W'(u_enc.word_count_r) + WORK_W'(u_enc.u_acc.flush_r) == words_owned);
 
-      // every quiet cycle lowers the work left
-      assert (32'(u_record.quiet_r) + 32'(work) <= QUIET);
+      // every ready cycle lowers the work left, and no idle cycle raises it
+      assert (32'(ready_r) + 32'(work) <= QUIET);
+      assert (u_record.quiet_r <= ready_r);
 
-      // after QUIET quiet cycles every accepted frame has left
+      // after QUIET ready cycles every accepted frame has left, and so
+      // after QUIET quiet cycles
+      if (32'(ready_r) == QUIET) begin
+        assert (out_seq == hdr_seq);
+      end
       assert (drain_ok);
     end
   end
