@@ -210,14 +210,12 @@ module btn_ing_formal
   // REGISTER BLOCK RULES
   // An abort follows its look-ahead by one cycle. A valid MCS entry has a
   // shortening of whole bytes up to 16Z, and a valid code four to ten rows.
+  // The look-ahead copy has no reset, because an ING_ABORT write set up in
+  // the last reset cycle aborts in the first cycle after it.
   logic abort_next_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      abort_next_r <= 1'b0;
-    end else begin
-      abort_next_r <= i_abort_next;
-    end
+    abort_next_r <= i_abort_next;
   end
 
   always_comb begin
