@@ -225,10 +225,11 @@ module btn_ctab_formal
   end
 
   // COMMIT LANDING
-  logic [NUM_STREAMS-1:0] boundary;
-  logic [NUM_STREAMS-1:0] boundary_r;
-  logic [NUM_STREAMS-1:0] pending_r;
-  logic [NUM_STREAMS-1:0] request_r;
+  logic     [NUM_STREAMS-1:0] boundary;
+  logic     [NUM_STREAMS-1:0] boundary_r;
+  logic     [NUM_STREAMS-1:0] pending_r;
+  logic                       reg_ack_r;
+  logic     [NUM_STREAMS-1:0] request_r;
   mcs_map_t [NUM_STREAMS-1:0] shadow_r;
 
   assign boundary = ~i_in_frame | i_frame_end;
@@ -237,9 +238,11 @@ module btn_ctab_formal
     if (!i_rst_n) begin
       boundary_r <= '0;
       pending_r  <= '0;
+      reg_ack_r  <= 1'b0;
     end else begin
       boundary_r <= boundary;
       pending_r  <= commit_pending;
+      reg_ack_r  <= reg_ack;
     end
     shadow_r <= map_shadow;
   end
@@ -280,7 +283,11 @@ module btn_ctab_formal
       assert (u_ctab.open_r != 2'b11);
 
       // a pending commit lands in the cycle of its stream's frame boundary
+      // and becomes pending only in the cycle after an acknowledge
       for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (commit_pending[s] && !pending_r[s]) begin
+          assert (reg_ack_r);
+        end
         assert (commit_landed[s] == (commit_pending[s] && boundary[s]));
         if (pending_r[s] && boundary_r[s]) begin
           assert (map_active[s] == shadow_r[s]);
