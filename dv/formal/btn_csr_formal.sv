@@ -247,19 +247,57 @@ module btn_csr_formal
     end
   end
 
+  // CODE TABLE
+  // A commit becomes pending only in the cycle after the code table
+  // acknowledges a request, and reset clears every pending flag.
+  logic                   ct_ack_r;
+  logic [NUM_STREAMS-1:0] commit_pending_r;
+
+  always_ff @(posedge i_clk) begin
+    ct_ack_r         <= i_rst_n && ct_req && i_ct_ack;
+    commit_pending_r <= i_rst_n ? i_commit_pending : '0;
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (i_commit_pending[s] && !commit_pending_r[s]) begin
+          assume (ct_ack_r);
+        end
+      end
+    end
+  end
+
   // TRANSFER KINDS
   logic stat_read;
+  logic ct_access;
   logic local_access;
   logic snap_write;
+  logic abort_write;
 
   assign stat_read = !i_pwrite && (i_paddr[WORD_OFFSET_W-1:0] == '0)
       && ((i_paddr & STAT_WINDOW_MASK) == REG_STAT_BASE)
       && (32'(i_paddr[STAT_COUNTER_LSB+:STAT_COUNTER_W]) < STAT_COUNTERS);
-  assign local_access = !stat_read && !((i_paddr == REG_CT_WSEL) || (i_paddr == REG_COMMIT)
-      || (i_paddr == REG_COMMIT_STS) || ((i_paddr & CODE_WINDOW_MASK) == REG_CODE_BASE)
-      || ((i_paddr & MCS_WINDOW_MASK) == REG_MCS_ACTIVE_BASE) || i_paddr[CT_DATA_BIT]);
+  assign ct_access = (i_paddr[WORD_OFFSET_W-1:0] == '0) && (!i_pwrite || (i_pstrb == 4'hF))
+      && ((i_paddr == REG_CT_WSEL) || (i_paddr == REG_COMMIT) || (i_paddr == REG_COMMIT_STS)
+          || ((i_paddr & CODE_WINDOW_MASK) == REG_CODE_BASE)
+          || ((i_paddr & MCS_WINDOW_MASK) == REG_MCS_ACTIVE_BASE) || i_paddr[CT_DATA_BIT]);
+  assign local_access = !stat_read && !ct_access;
   assign snap_write = i_pwrite && (i_paddr == REG_STAT_SNAP) && (i_pstrb == 4'hF)
       && (i_pwdata == 32'd1);
+  assign abort_write = i_pwrite && (i_paddr == REG_ING_ABORT) && (i_pstrb == 4'hF)
+      && (i_pwdata[31:NUM_STREAMS] == '0);
+
+  // TRANSFER SET UP IN RESET
+  logic reset_setup_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reset_setup_r <= setup;
+    end else if (done) begin
+      reset_setup_r <= 1'b0;
+    end
+  end
 
   // SNAPSHOT DISTANCE
   // Cycles since the access cycle of the last STAT_SNAP write, saturated.
@@ -365,6 +403,38 @@ module btn_csr_formal
         && (u_stat.g_stream[s].u_backpressure.c_bank_r != live);
   end
 
+  // RECORDS FOR THE INGRESS AND CODE TABLE RULES
+  // The look-ahead copy has no reset, because a write set up in the last
+  // reset cycle aborts in the first cycle after it.
+  logic     [NUM_STREAMS-1:0] abort_next_r;
+  logic                       req_hold_r;
+  mcs_map_t [NUM_STREAMS-1:0] shadow_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    abort_next_r  <= abort_next;
+    req_hold_r    <= i_rst_n && ct_req && !i_ct_ack;
+    shadow_prev_r <= map_shadow;
+  end
+
+  // RECORDS FOR THE STATISTICS RULES
+  logic                                      snapshot_r;
+  logic                                      st_wait_r;
+  logic                                      st_stream_r;
+  logic [       ENTRY_W-1:0]                 st_entry_r;
+  logic [STAT_COUNTER_W-1:0]                 st_counter_r;
+  logic [   NUM_STREAMS-1:0][WIN_LOG2_W-1:0] win_log2n_r;
+  logic                                      reset_done_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    reset_done_r <= i_rst_n;
+    snapshot_r   <= i_rst_n && snapshot;
+    st_wait_r    <= i_rst_n && st_req && !st_ack;
+    st_stream_r  <= st_stream;
+    st_entry_r   <= st_entry;
+    st_counter_r <= st_counter;
+    win_log2n_r  <= win_log2n;
+  end
+
   // PROPERTIES
   count_t counter_stored;
 
@@ -400,6 +470,74 @@ module btn_csr_formal
         assert (pready);
       end
 
+      // a code-table access ends in the cycle of its acknowledge, and its
+      // request is up from the first access cycle
+      // A transfer set up in the last reset cycle raises its request one
+      // cycle late, so its first access cycle is left out of the request check.
+      if (access && ct_access) begin
+        assert (pready == i_ct_ack);
+        if (!reset_setup_r) begin
+          assert (ct_req);
+        end
+        if (pready) begin
+          assert (pslverr == i_ct_err);
+          assert (prdata == (i_ct_err ? '0 : i_ct_rdata));
+        end
+      end
+
+      // a code-table request holds its transfer until the acknowledge
+      if (req_hold_r) begin
+        assert (ct_req);
+      end
+      if (ct_req) begin
+        assert (access && ct_access);
+        assert ({ct_write, ct_addr, ct_wdata} == {i_pwrite, i_paddr, i_pwdata});
+      end
+
+      // no shadow map changes during a code-table access or while its commit is pending
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (ct_req || req_hold_r || i_commit_pending[s]) begin
+          assert (map_shadow[s] == shadow_prev_r[s]);
+        end
+      end
+
+      // an abort follows its look-ahead and comes exactly with an accepted ING_ABORT write
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        assert (abort[s] == abort_next_r[s]);
+        assert (abort[s] == (done && abort_write && i_pwdata[s]));
+      end
+
+      // snapshots at least two cycles apart and never with a STAT request
+      assert (!(snapshot && snapshot_r));
+      assert (!(snapshot && st_req));
+
+      // a STAT request holds its address until the acknowledge
+      if (st_wait_r) begin
+        assert (st_req);
+        assert ({st_stream, st_entry, st_counter} == {st_stream_r, st_entry_r, st_counter_r});
+      end
+
+      // window lengths in range, changed only with the restart
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        assert (32'(win_log2n[s]) <= WIN_LOG2_MAX);
+      end
+      if (reset_done_r && (win_log2n != win_log2n_r)) begin
+        assert (win_restart);
+      end
+
+      // a valid shadow entry is in range
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        for (int e = 0; e < MCS_ENTRIES; e++) begin
+          if (map_shadow[s][e].valid) begin
+            assert (map_shadow[s][e].shorten[2:0] == '0);
+            assert (32'(map_shadow[s][e].shorten) <= max_shorten(Z));
+            assert (map_shadow[s][e].max_iter != '0);
+            assert (32'(map_shadow[s][e].max_iter) <= MAX_ITER);
+            assert (32'(map_shadow[s][e].code) < NUM_CODES);
+          end
+        end
+      end
+
       // helper invariants
       assert (count_r == counter_stored);
       if (!waiting_r) begin
@@ -411,9 +549,6 @@ module btn_csr_formal
       assert (st_req == (access && stat_read));
       if (!access) begin
         assert (!pready);
-      end
-      if (ct_req) begin
-        assert (access && !stat_read && !local_access);
       end
       assert (gap_r != '0);
       if (a_busy != '0) begin
@@ -448,16 +583,6 @@ module btn_csr_formal
 
   // REACHABILITY
 `ifdef FORMAL_COVER
-  logic reset_setup_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      reset_setup_r <= setup;
-    end else if (done) begin
-      reset_setup_r <= 1'b0;
-    end
-  end
-
   always_comb begin
     if (i_rst_n) begin
       cover (done && !i_pwrite && (i_paddr == REG_HDR_DROP0) && (prdata != '0));
@@ -467,6 +592,12 @@ module btn_csr_formal
       cover (done && stat_read && (waits_r == WAIT_W'(SNAP_WAITS)));
       cover (done && stat_read && (waits_r == WAIT_W'(STAT_WAITS)) && near);
       cover (done && stat_read && reset_setup_r);
+      cover (done && ct_access && (waits_r == WAIT_W'(4)));
+      cover (abort[1]);
+      cover ((abort != '0) && reset_setup_r);
+      cover (map_shadow[1][0].valid && (32'(map_shadow[1][0].shorten) == max_shorten(Z)));
+      cover (done && pslverr && i_pwrite && (i_paddr == (REG_MCS_SHADOW_BASE + 16'(REG_MCS_STREAM_STRIDE)))
+             && (i_pstrb == 4'hF) && (i_pwdata == 32'd0) && i_commit_pending[1]);
     end
   end
 `endif
