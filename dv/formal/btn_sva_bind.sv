@@ -119,7 +119,10 @@ bind btn_lbuf btn_lbuf_sva #(
     .i_occupancy(o_occupancy)
 );
 
-bind btn_csr btn_csr_sva u_csr_sva (
+bind btn_csr btn_csr_sva #(
+    .Z(Z),
+    .NUM_CODES(NUM_CODES)
+) u_csr_sva (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_psel(i_psel),
@@ -134,8 +137,25 @@ bind btn_csr btn_csr_sva u_csr_sva (
     .i_hdr_err(i_hdr_err),
     .i_len_err(i_len_err),
     .i_snapshot(o_stat_snapshot),
+    .i_st_req(o_st_req),
+    .i_st_stream(o_st_stream),
+    .i_st_entry(o_st_entry),
+    .i_st_counter(o_st_counter),
     .i_st_ack(i_st_ack),
-    .i_st_rdata(i_st_rdata)
+    .i_st_rdata(i_st_rdata),
+    .i_win_log2n(o_win_log2n),
+    .i_win_restart(o_win_restart),
+    .i_ct_req(o_ct_req),
+    .i_ct_write(o_ct_write),
+    .i_ct_addr(o_ct_addr),
+    .i_ct_wdata(o_ct_wdata),
+    .i_ct_ack(i_ct_ack),
+    .i_ct_rdata(i_ct_rdata),
+    .i_ct_err(i_ct_err),
+    .i_commit_pending(i_commit_pending),
+    .i_map_shadow(o_map_shadow),
+    .i_abort(o_abort),
+    .i_abort_next(o_abort_next)
 );
 
 bind btn_ing btn_ing_sva #(
