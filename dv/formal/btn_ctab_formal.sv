@@ -282,6 +282,11 @@ module btn_ctab_formal
       end
       assert (u_ctab.open_r != 2'b11);
 
+      // an acknowledge answers a request
+      if (reg_ack) begin
+        assert (i_reg_req);
+      end
+
       // a pending commit lands in the cycle of its stream's frame boundary
       // and becomes pending only in the cycle after an acknowledge
       for (int s = 0; s < NUM_STREAMS; s++) begin
