@@ -200,16 +200,13 @@ The wrapper assumes only the rules below of the ports of ``btn_stat``.
 =================================================  ===========================================
 Assumption                                         Reason
 =================================================  ===========================================
-Two snapshots are at least two cycles apart        STAT_SNAP is an APB write, and the register
-                                                   block completes one write in two cycles or
-                                                   more
-No snapshot while a STAT read is requested         A STAT read is an APB transfer of its own
-A read request holds, with its stream, entry and   The register block keeps the request and the
-counter, until its acknowledge                     captured address until the acknowledge
+Two snapshots are at least two cycles apart        Proven by ``csr``
+No snapshot while a STAT read is requested         Proven by ``csr``
+A read request holds, with its stream, entry and   Proven by ``csr``
+counter, until its acknowledge
 Every TRX egress frame is of stream 0              The TRX egress delivers decoded frames only
-LOG2N is at most 12 and changes only in a cycle    WIN_CFG rejects larger values, and the
-with the window restart                            register and the restart both change in the
-                                                   cycle after the write
+LOG2N is at most 12 and changes only in a cycle    Proven by ``csr``
+with the window restart
 TREADY is low in a cycle in which an abort         The ingress and the encoder input hold TREADY
 closes a frame                                     low in the cycle of an ING_ABORT write
 A stalled first beat stays offered with its TUSER  AXI4-Stream source rule
@@ -303,8 +300,10 @@ setup cycle or in an access cycle without
 PREADY, and always with PSEL
 A transfer holds PWRITE, PADDR, PWDATA and   APB4 master rule
 PSTRB until PREADY
-The code table acknowledges only while       ``btn_ctab`` answers the held request of
-``o_ct_req`` is high                         the register block and nothing else
+The code table acknowledges only while       Proven by ``ctab``
+``o_ct_req`` is high
+A commit becomes pending only in the cycle   Proven by ``ctab``
+after a code-table acknowledge
 Reset in the first cycle only                As in every proof here
 ===========================================  ===========================================
 
@@ -342,6 +341,81 @@ Reset request     A STAT read set up in the reset cycle       1 (helper)      3 
                   raises its request one cycle late
 ================  ==========================================  ==============  ===========
 
+Register block outputs
+~~~~~~~~~~~~~~~~~~~~~~
+
+The same ``csr`` runs prove the rules that the ingress, code table and event
+capture proofs assume of the register block, so each of those assumptions is
+now a proven assertion. The code-table acknowledge, its read data and its
+error flag are free, and the acknowledge may come after any delay.
+
+=====================================================  ==========================================
+Property                                               Assumption it discharges
+=====================================================  ==========================================
+An abort comes exactly in the cycle after its          ``ing``: an abort comes one cycle after
+look-ahead, and exactly in the PREADY cycle of an      its look-ahead
+accepted ING_ABORT write with the stream's bit set
+Every valid entry of a shadow map has a SHORTEN of     ``ing`` and ``enc``: a valid MCS entry has
+whole bytes up to 16Z, a MAX_ITER of 1 to 8 and a      a shortening of whole bytes up to 16Z
+CODE below NUM_CODES
+A code-table request holds until its acknowledge. It   ``ctab``: the register block holds a
+is high only in an access cycle of a code-table        code-table request until its acknowledge
+access and carries that transfer's PWRITE, PADDR and
+PWDATA
+No shadow map changes while a code-table request is    ``ctab``: a shadow map changes only
+high, in the cycle after one that was not              between code-table accesses and never
+acknowledged, or while its stream's commit is pending  while its commit is pending
+Two snapshots are at least two cycles apart, and no    ``statcap``: the same rules
+snapshot comes with a STAT request
+A STAT request holds with its stream, entry and        ``statcap``: the same rule
+counter until its acknowledge
+LOG2N of each stream is at most 12 and changes only    ``statcap``: the same rule
+in a cycle with the window restart
+=====================================================  ==========================================
+
+A code-table access is a word-aligned transfer to CT_WSEL, COMMIT,
+COMMIT_STS, CODE, MCS_ACTIVE or CT_DATA, and for a write PSTRB is 0xF. It
+raises its request in its first access cycle and has PREADY exactly in the
+cycle of the acknowledge, with PSLVERR equal to the error flag and PRDATA
+equal to the read data, or 0 with the error. Its wait states are therefore the
+cycles from its first access cycle to the acknowledge. A code-table access
+set up in the last reset cycle raises its request only in its second access
+cycle, so that cycle is left out of the request check (see Parts left out).
+
+An ING_ABORT write set up in the last reset cycle aborts in the first cycle
+after reset, and its look-ahead falls in the reset cycle. The ``ing`` wrapper
+therefore keeps its copy of the look-ahead without a reset. The port is idle
+in that cycle, so such an abort closes no frame.
+
+The rules need no helper invariants beyond those of the counter and STAT read
+proof. We checked that they can fail as above (12 steps, Bitwuzla, ``rx2``),
+with one fault per copy of ``btn_csr.sv`` and the whole wrapper. Every run
+failed, and the table gives the first failing step and the property. Two copies of ``btn_ctab.sv`` ran
+in the same way as ``ctab`` (8 steps, Yices). One takes a COMMIT request in
+its check cycle, one cycle before the acknowledge, and the other leaves its
+idle state without a request. Both failed at step 3, on the pending and the
+acknowledge assertion.
+
+==================  ==========================================  ===================
+Fault               Change in the copy                          First failure
+==================  ==========================================  ===================
+Look-ahead reset    The look-ahead is low in reset, so a write  1 (abort)
+                    set up in the last reset cycle aborts
+                    without it
+Byte alignment      A valid MCS_SHADOW write with SHORTEN not   2 (entry range)
+                    a multiple of 8 is accepted
+Code range          A valid MCS_SHADOW write with CODE of       2 (entry range)
+                    NUM_CODES is accepted
+Pending commit      An MCS_SHADOW write is accepted while its   5 (shadow change)
+                    commit is pending
+Early ready         PREADY of a code-table access follows the   2 (code-table
+                    request instead of the acknowledge          access)
+Error data          A refused code-table access returns the     2 (code-table
+                    read data on PRDATA                         access)
+Late restart        The window restart comes one cycle after    2 (window)
+                    the new LOG2N
+==================  ==========================================  ===================
+
 Completion bound
 ~~~~~~~~~~~~~~~~
 
@@ -370,8 +444,11 @@ Commit landing
 frame boundary (a TLAST accepted, an abort, or the port between frames with
 TVALID low) and in no other cycle, and that the active map then equals the
 shadow map. A commit therefore completes within one frame time of the
-boundary. The frame time is the time a port takes to accept a full-length
-frame at full rate, 5 cycles on the TRX port and 10 cycles on an RX2 port.
+boundary. The same run proves that the code table acknowledges only while a
+request is up and that a commit becomes pending only in the cycle after an
+acknowledge, which ``csr`` assumes. The frame time is the time a port takes to accept a
+full-length frame at full rate, 5 cycles on the TRX port and 10 cycles on an
+RX2 port.
 
 Ingress port
 ~~~~~~~~~~~~
@@ -424,12 +501,10 @@ The wrapper assumes only the rules below.
 ===========================================  ===========================================
 Assumption                                   Reason
 ===========================================  ===========================================
-An abort comes one cycle after its           The register block raises the look-ahead
-look-ahead                                   in the setup cycle of an ING_ABORT write
-                                             and the abort in its access cycle
-A valid MCS entry has a shortening of        The register block rejects other
-whole bytes up to 16Z                        MCS_SHADOW writes, and a commit copies the
-                                             shadow map
+An abort comes one cycle after its           Proven by ``csr``
+look-ahead
+A valid MCS entry has a shortening of        ``csr`` proves it of the shadow maps, and
+whole bytes up to 16Z                        a commit copies the shadow map
 A valid code has 4 to 10 rows                The code table rejects other CODE writes
 The buffer offers only a slot that no        Proven by ``lbuf``
 frame holds
@@ -507,10 +582,11 @@ eight minutes in Yices and about ten seconds in Bitwuzla, so they use
 Bitwuzla. The event capture runs use Bitwuzla as well. They were added
 after the run below, and a later run of ``make formal`` with them took 404 s
 in all at a load average near 7. The register block runs use Bitwuzla too.
-They were added last, and their runtimes in the table are from one run of
-each target on its own at a load average near 11. A later run of ``make
-formal`` with all 15 proofs took 463 s in all at a load average near 12, of
-which the register block runs took 6 s and 7 s.
+Their runtimes in the table are from one run of each target on its own at a
+load average near 20, after the rules of the register block outputs were
+added (7 s and 8 s of process time). An earlier run of ``make formal``
+with 15 proofs, before those rules, took 463 s in all at a load average near
+12, of which the register block runs took 6 s and 7 s.
 
 Runtimes are from one run of ``make formal`` (127 s in all) on the shared
 8-core machine with a load average near 10. The core proof changed with the
@@ -534,8 +610,8 @@ core          btn_core      both   k-induction, Yices      6      pass    105 s
 stat          btn_stat_rmw  both   k-induction, Yices      4      pass    6 s
 lbuf_trx      btn_lbuf      TRX    k-induction, Bitwuzla   2      pass    7 s
 lbuf_rx2      btn_lbuf      RX2    k-induction, Bitwuzla   2      pass    16 s
-csr_trx       btn_csr       TRX    k-induction, Bitwuzla   2      pass    8 s
-csr_rx2       btn_csr       RX2    k-induction, Bitwuzla   2      pass    7 s
+csr_trx       btn_csr       TRX    k-induction, Bitwuzla   2      pass    10 s
+csr_rx2       btn_csr       RX2    k-induction, Bitwuzla   2      pass    10 s
 ============  ============  =====  ======================  =====  ======  ========
 
 The ingress, governor and encoder runs were added last. All three close at
@@ -601,7 +677,8 @@ Bad header   enc        A bad header raises a reference       1 (reference)  1 (
 
 Every cover statement was reached in one run of ``make formal-cover``
 (105 s in all, same machine and load). ``csr_cover`` (RX2) was added later
-and took 15 s on its own. The ``cover_rob`` and ``cover_disp`` rows were
+and took 15 s on its own, and 16 s with the covers of the register block
+outputs. The ``cover_rob`` and ``cover_disp`` rows were
 taken again from runs of those two targets alone after the load stages were
 added (21 s and 2 s). ``cover_disp`` runs to depth 16, because the core
 choice is registered twice and the third allocation comes two cycles later.
@@ -641,6 +718,14 @@ csr_cover     STAT read set up in the reset cycle            3
 csr_cover     STAT read with two wait states less than four  5
               cycles after a snapshot
 csr_cover     STAT read with four wait states                7
+csr_cover     Code-table access with four wait states        5
+csr_cover     Abort of stream 1                              1
+csr_cover     Abort of an ING_ABORT write set up in the      1
+              reset cycle
+csr_cover     Valid shadow entry of stream 1 with SHORTEN    2
+              of 16Z
+csr_cover     MCS_SHADOW write refused while its commit is   4
+              pending
 cover_gov     Limit 2 held through a cycle without a wait    3
 cover_gov     Return to 8 after a cut, stream 1              3
 cover_ingtrx  Bad header that opens a frame                  1
@@ -695,9 +780,10 @@ Parts left out
   and the unit counts behind that flag are not checked. The core choice
   (free slot first, then the nearest next stop) is not checked either.
 - ``ing`` runs with 4 slots and TDATA at 0, so LLR values, lane masks and
-  the parity realignment are not checked. Its abort and MCS entry rules are
-  rules of the register block that no proof covers, because ``csr`` does not
-  check the abort outputs or the MCS_SHADOW range checks.
+  the parity realignment are not checked. Its MCS entry rule concerns the
+  active map, and ``csr`` proves it of the shadow maps. ``ctab`` proves that a
+  landing copies the shadow map, but its shadow maps carry only VALID and
+  BANK, and no proof states that the active map changes only at a landing.
 - ``enc`` proves order, references and releases, but not progress. A frame
   that stayed in the encoder for good would not be found, and the quiet
   stretch check of its twin (``a_enc_drain``, 256 cycles) runs in simulation
@@ -720,15 +806,26 @@ Parts left out
   of ``btn_stat`` is proven by ``statcap``.
 - ``statcap`` proves the frame count RAM with the behavioural model of its
   macro.
-- ``csr`` leaves the code-table acknowledge free, so the wait states of the
-  code-table registers are not proven. The values of a STAT read are
-  proven by ``statcap``, and ``csr`` checks only that PRDATA carries them.
-- ``ctab`` assumes that the register block holds a code-table request until
-  its acknowledge, runs one APB access at a time and rejects a shadow write
-  while the stream's commit is pending. Only the VALID and BANK fields of the
-  shadow maps are free, the others are 0. The block masks of both banks are
-  cut points, because they only steer the write checks, so the proof also
-  covers writes that the checks would reject.
+- ``csr`` leaves the code-table acknowledge free, so the wait states of a
+  code-table access are proven relative to its acknowledge. ``btn_ctab``
+  acknowledges two cycles after the request, which gives two wait states, but
+  that delay is read from its state machine and not proven. The values of a
+  STAT read are proven by ``statcap``, and ``csr`` checks only that PRDATA
+  carries them.
+- The reset section of ``doc/interface.rst`` requires a transfer set up in
+  the last reset cycle to keep its usual wait states, and a code-table access
+  does not. ``btn_csr`` clears its code-table request in reset, so the
+  request rises only in the second access cycle, and with the delay of
+  ``btn_ctab`` the access has three wait states instead of two. ``csr``
+  leaves that first access cycle out of the request check, and so does
+  ``a_ct_req_first``. This is a known issue of the RTL, which is unchanged.
+- ``statcap`` assumes that LOG2N holds its reset value in reset. Reset lasts
+  one cycle in every proof here, and the register block's copy takes its
+  reset value only at the end of that cycle, so ``csr`` cannot prove it.
+- ``ctab`` runs with only the VALID and BANK fields of the shadow maps free,
+  and the others are 0. The block masks of both banks are cut points, because
+  they only steer the write checks, so the proof also covers writes that the
+  checks would reject.
 - ``core`` cuts the flip flag of P4 and the parity failure flag of P3, so
   early termination can fire after any iteration. LLRs, APP values and check
   messages are free.
@@ -787,6 +884,23 @@ failed assertion. With the STAT request raised in the setup cycle,
 ``a_stat_waits_min`` fired 250 times in ``regs_all``. With the snapshot pulse
 one cycle late, ``a_snapshot_cycle`` fired 4 times in ``regs_all`` and 40
 times in ``stat_snap_edge``, where ``a_stat_waits_max`` fired once as well.
+
+The rules of the register block outputs were added to ``btn_csr_sva`` with
+their proof, from ``a_ct_ready_at_ack`` to ``a_win_restart`` in the table
+below. The hold of a code-table request is checked by the RTL's own
+``a_ct_req_held``, so the twin does not repeat it. We ran ``regs``,
+``regs_all``, ``abort``, ``abort_held``, ``reset_first_setup``,
+``reset_busy``, ``commit_wait``, ``commit_switch``, ``stat_snap_edge`` and
+``stat_window`` on both builds at Z = 16, with ``enc_abort`` and
+``enc_commit`` on ``trx_z16`` and ``egress_alt`` and ``hdr_wait`` on
+``rx2_z16``. All 24 tests passed and no twin fired. The whole passing lists
+of both builds at Z = 16, scheduling tests included, then ran through
+``toptb-run`` with two jobs at a load average near 23. All 65 tests passed on
+``trx_z16`` (710 s) and all 60 on ``rx2_z16`` (808 s), and no twin fired.
+A ``trx_z16`` build of a copy of ``btn_csr`` outside the repository with the
+late restart fault of the proof table, run with ``+verilator+error+limit``
+raised, fired ``a_win_restart`` 3 times in ``stat_window`` and once in
+``regs_all``, and no other assertion fired.
 
 The known failures ``stat_stall`` and ``stat_mixed`` still report the same
 kind of counter errors on both builds, and neither statistics twin fires in
@@ -881,6 +995,26 @@ a_stat_data               btn_csr         A STAT read returns the data of the
                                           statistics acknowledge
 a_local_no_wait           btn_csr         A transfer other than a STAT read or a code-
                                           table access has no wait state
+a_ct_ready_at_ack         btn_csr         A code-table access ends exactly with its
+                                          acknowledge, with its error flag and data
+a_ct_req_first            btn_csr         A code-table request is up in every access
+                                          cycle, except the first of a transfer set up
+                                          in reset
+a_ct_req_transfer         btn_csr         A code-table request carries the transfer of
+                                          its access cycle
+a_shadow_still            btn_csr         No shadow map changes during a code-table
+                                          access or while its commit is pending
+a_shadow_range            btn_csr         Every valid shadow entry is in range
+a_abort_lookahead         btn_csr         An abort comes exactly one cycle after its
+                                          look-ahead
+a_abort_write             btn_csr         An abort comes exactly with an accepted
+                                          ING_ABORT write
+a_snapshot_apart          btn_csr         No snapshot in the cycle after a snapshot
+a_snapshot_no_read        btn_csr         No snapshot with a STAT request
+a_st_req_held             btn_csr         A STAT request holds with its address until
+                                          its acknowledge
+a_win_log2n_range         btn_csr         LOG2N is at most 12
+a_win_restart             btn_csr         LOG2N changes only with the window restart
 a_ref_at_good_header      btn_ing         A reference exactly at a good header, to the
                                           bank of its valid active entry
 a_err_at_bad_header       btn_ing         A header error exactly at a bad header

@@ -1,4 +1,4 @@
-// Register block with the statistics unit behind it and a free APB master, for the error counter and STAT read proof.
+// Register block with the statistics unit behind it, a free APB master and a free code table, for the register block proofs.
 module btn_csr_formal
   import btn_pkg::*;
 #(
@@ -472,8 +472,8 @@ module btn_csr_formal
 
       // a code-table access ends in the cycle of its acknowledge, and its
       // request is up from the first access cycle
-      // A transfer set up in the last reset cycle raises its request one
-      // cycle late, so its first access cycle is left out of the request check.
+      // A transfer set up in the last reset cycle raises its request one cycle
+      // late, which is a known issue, so that cycle is left out.
       if (access && ct_access) begin
         assert (pready == i_ct_ack);
         if (!reset_setup_r) begin
