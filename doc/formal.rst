@@ -378,9 +378,8 @@ COMMIT_STS, CODE, MCS_ACTIVE or CT_DATA, and for a write PSTRB is 0xF. It
 raises its request in its first access cycle and has PREADY exactly in the
 cycle of the acknowledge, with PSLVERR equal to the error flag and PRDATA
 equal to the read data, or 0 with the error. Its wait states are therefore the
-cycles from its first access cycle to the acknowledge. A code-table access
-set up in the last reset cycle raises its request only in its second access
-cycle, so that cycle is left out of the request check (see Parts left out).
+cycles from its first access cycle to the acknowledge. This holds for an
+access set up in the last reset cycle too.
 
 An ING_ABORT write set up in the last reset cycle aborts in the first cycle
 after reset, and its look-ahead falls in the reset cycle. The ``ing`` wrapper
@@ -719,6 +718,7 @@ csr_cover     STAT read with two wait states less than four  5
               cycles after a snapshot
 csr_cover     STAT read with four wait states                7
 csr_cover     Code-table access with four wait states        5
+csr_cover     Code-table access set up in the reset cycle    5
 csr_cover     Abort of stream 1                              1
 csr_cover     Abort of an ING_ABORT write set up in the      1
               reset cycle
@@ -812,13 +812,6 @@ Parts left out
   that delay is read from its state machine and not proven. The values of a
   STAT read are proven by ``statcap``, and ``csr`` checks only that PRDATA
   carries them.
-- The reset section of ``doc/interface.rst`` requires a transfer set up in
-  the last reset cycle to keep its usual wait states, and a code-table access
-  does not. ``btn_csr`` clears its code-table request in reset, so the
-  request rises only in the second access cycle, and with the delay of
-  ``btn_ctab`` the access has three wait states instead of two. ``csr``
-  leaves that first access cycle out of the request check, and so does
-  ``a_ct_req_first``. This is a known issue of the RTL, which is unchanged.
 - ``statcap`` assumes that LOG2N holds its reset value in reset. Reset lasts
   one cycle in every proof here, and the register block's copy takes its
   reset value only at the end of that cycle, so ``csr`` cannot prove it.

@@ -360,8 +360,8 @@ module btn_csr
   // the code table or the statistics acknowledge. A local transfer selected in
   // the last reset cycle is answered in the first cycle after reset, with the
   // read taken from the registers in that cycle, which hold their reset values.
-  // A STAT read selected in the last reset cycle raises its request in the
-  // first cycle after reset, so it keeps its two wait states.
+  // A code-table access or STAT read selected in the last reset cycle raises
+  // its request in the first cycle after reset, so it keeps its wait states.
   logic                  take;
   logic                  ct_ack;
   logic                  st_ack;
@@ -387,7 +387,7 @@ module btn_csr
       pready_r      <= reset_take;
       pslverr_r     <= reset_take && local_err;
       prdata_r      <= '0;
-      ct_req_r      <= 1'b0;
+      ct_req_r      <= i_psel && ct_forward;
       st_req_r      <= i_psel && st_forward;
       reset_take_r  <= reset_take;
       local_write_r <= reset_take && i_pwrite && !local_err;

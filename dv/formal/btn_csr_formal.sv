@@ -472,13 +472,9 @@ module btn_csr_formal
 
       // a code-table access ends in the cycle of its acknowledge, and its
       // request is up from the first access cycle
-      // A transfer set up in the last reset cycle raises its request one cycle
-      // late, which is a known issue, so that cycle is left out.
       if (access && ct_access) begin
         assert (pready == i_ct_ack);
-        if (!reset_setup_r) begin
-          assert (ct_req);
-        end
+        assert (ct_req);
         if (pready) begin
           assert (pslverr == i_ct_err);
           assert (prdata == (i_ct_err ? '0 : i_ct_rdata));
@@ -494,9 +490,10 @@ module btn_csr_formal
         assert ({ct_write, ct_addr, ct_wdata} == {i_pwrite, i_paddr, i_pwdata});
       end
 
-      // no shadow map changes during a code-table access or while its commit is pending
+      // no shadow map changes during a code-table access or while its commit is
+      // pending, from the end of reset on
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        if (ct_req || req_hold_r || i_commit_pending[s]) begin
+        if (reset_done_r && (ct_req || req_hold_r || i_commit_pending[s])) begin
           assert (map_shadow[s] == shadow_prev_r[s]);
         end
       end
@@ -593,6 +590,7 @@ module btn_csr_formal
       cover (done && stat_read && (waits_r == WAIT_W'(STAT_WAITS)) && near);
       cover (done && stat_read && reset_setup_r);
       cover (done && ct_access && (waits_r == WAIT_W'(4)));
+      cover (done && ct_access && reset_setup_r);
       cover (abort[1]);
       cover ((abort != '0) && reset_setup_r);
       cover (map_shadow[1][0].valid && (32'(map_shadow[1][0].shorten) == max_shorten(Z)));

@@ -134,20 +134,12 @@ module btn_csr_sva
   assign max_waits = near ? WAIT_W'(SNAP_WAITS) : WAIT_W'(STAT_WAITS);
 
   // CODE-TABLE REQUEST AND SHADOW MAPS
-  // A transfer set up in the last reset cycle raises its code-table request
-  // one cycle late, so its first access cycle is left out of a_ct_req_first.
-  logic reset_setup_r;
   logic run_r;
   logic req_hold_r;
   mcs_entry_t entry;
   logic shadow_ok;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      reset_setup_r <= i_psel && !i_penable;
-    end else if (done) begin
-      reset_setup_r <= 1'b0;
-    end
     run_r      <= i_rst_n;
     req_hold_r <= i_rst_n && i_ct_req && !i_ct_ack;
   end
@@ -196,7 +188,7 @@ module btn_csr_sva
 
   a_ct_req_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      access && ct_access && !reset_setup_r |-> i_ct_req);
+      access && ct_access |-> i_ct_req);
 
   a_ct_req_transfer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
