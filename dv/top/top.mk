@@ -204,3 +204,37 @@ toptb-turnover-long:
 	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,rx2_z16)
 	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z64)
 	$(TOPTB_RUN) --run trx_z16,rx2_z16 $(TOPTB_TURNOVER_LONG16) --run trx_z64 $(TOPTB_TURNOVER_LONG64)
+
+# RX2 STRESS TESTS
+# Two streams at unequal rates and lengths, one stream's head held up, commits
+# and errors on one stream, resets and random mixes (dv/top/tests_rx2.py). The
+# CI list is kept short for its CPU time, and the rest runs outside CI.
+TOPTB_RX2_STRESS16 := rx2_commit_port rx2_len_one rx2_reset_odd rx2_rsv_fill
+TOPTB_RX2_STRESS_LONG := rx2_skew rx2_hol rx2_wrr_skew rx2_commit_load rx2_stat_split \
+  rx2_mix_a rx2_mix_b rx2_mix_c rx2_mix_long rx2_wrr_skew_long
+TOPTB_RX2_STRESS_Z4 := rx2_commit_port rx2_len_one rx2_reset_odd rx2_rsv_fill rx2_skew rx2_hol \
+  rx2_wrr_skew rx2_commit_load rx2_stat_split rx2_mix_a rx2_mix_b rx2_mix_c
+# Known failures. With frames of both streams ready at a held egress, two
+# frames of one stream can leave back to back (rx2_alt_one_beat, and
+# rx2_egress_hold on the same fault).
+TOPTB_RX2_STRESS16_FAIL ?= rx2_alt_one_beat rx2_egress_hold
+TOPTB_RX2_STRESS_Z4_FAIL ?= rx2_alt_one_beat rx2_egress_hold
+
+.PHONY: toptb-rx2-stress toptb-rx2-stress-known-fail toptb-rx2-stress-long
+
+toptb-test: toptb-rx2-stress
+toptb-known-fail: toptb-rx2-stress-known-fail
+toptb-long: toptb-rx2-stress-long
+
+toptb-rx2-stress: toptb-bins
+	$(TOPTB_RUN) --run rx2_z16 $(filter-out $(TOPTB_RX2_STRESS16_FAIL),$(TOPTB_RX2_STRESS16))
+
+toptb-rx2-stress-known-fail: toptb-bins
+	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,rx2_z4)
+	-$(TOPTB_RUN) --run rx2_z16 $(TOPTB_RX2_STRESS16_FAIL) --run rx2_z4 $(TOPTB_RX2_STRESS_Z4_FAIL)
+
+toptb-rx2-stress-long:
+	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,rx2_z16)
+	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,rx2_z4)
+	$(TOPTB_RUN) --run rx2_z16 $(filter-out $(TOPTB_RX2_STRESS16_FAIL),$(TOPTB_RX2_STRESS_LONG)) \
+	  --run rx2_z4 $(filter-out $(TOPTB_RX2_STRESS_Z4_FAIL),$(TOPTB_RX2_STRESS_Z4))
