@@ -207,13 +207,14 @@ toptb-turnover-long:
 
 # RX2 STRESS TESTS
 # Two streams at unequal rates and lengths, one stream's head held up, commits
-# and errors on one stream, resets and random mixes (dv/top/tests_rx2.py). The
-# CI list is kept short for its CPU time, and the rest runs outside CI.
-TOPTB_RX2_STRESS16 := rx2_commit_port rx2_len_one rx2_reset_odd rx2_rsv_fill
+# and errors on one stream, reserves, resets and random mixes
+# (dv/top/tests_rx2.py). The CI list took 49 CPU seconds on the coverage build
+# of rx2_z16, and the rest runs outside CI.
+TOPTB_RX2_STRESS16 := rx2_commit_port rx2_len_one rx2_rsv_fill rx2_et_split rx2_abort_split
 TOPTB_RX2_STRESS_LONG := rx2_skew rx2_hol rx2_wrr_skew rx2_commit_load rx2_stat_split \
-  rx2_mix_a rx2_mix_b rx2_mix_c rx2_mix_long rx2_wrr_skew_long
-TOPTB_RX2_STRESS_Z4 := rx2_commit_port rx2_len_one rx2_reset_odd rx2_rsv_fill rx2_skew rx2_hol \
-  rx2_wrr_skew rx2_commit_load rx2_stat_split rx2_mix_a rx2_mix_b rx2_mix_c
+  rx2_reset_odd rx2_mix_a rx2_mix_b rx2_mix_c rx2_mix_long rx2_wrr_skew_long
+TOPTB_RX2_STRESS_Z4 := $(TOPTB_RX2_STRESS16) rx2_skew rx2_hol rx2_wrr_skew rx2_commit_load \
+  rx2_stat_split rx2_reset_odd rx2_mix_a rx2_mix_b rx2_mix_c
 # Known failures. With frames of both streams ready at a held egress, two
 # frames of one stream can leave back to back (rx2_alt_one_beat, and
 # rx2_egress_hold on the same fault).
