@@ -496,6 +496,48 @@ def t_rx2_commit_port(tb, rounds=2):
     tb.end()
 
 
+def t_rx2_commit_slot(tb):
+    """A commit of a stream whose first beat waits for a buffer slot taken by the other stream.
+
+    With every core parked and no buffer reserve, the other port fills the
+    buffer, and the stream's first beat then waits with TREADY low. Its
+    commit must stay pending, that frame keeps the old map, and the commit
+    lands at its TLAST once the cores are unparked.
+    """
+    small_setup(tb)
+    tb.backpressure(100, 0, 0)
+    tb.write(RSV_LBUF, 0)
+    for own in (0, 1):
+        other = 1 - own
+        tb.note(f"stream {own} waits for a slot held by stream {other}, then commits")
+        tb.write(CORE_PARK, all_cores(tb))
+        tb.poll(CORE_STS, all_cores(tb), 0xFF, 2000)
+        tb.hold(other)
+        for _ in range(18):
+            tb.frame(other, int(tb.rng.integers(0, 2)), "awgn", 5.0)
+        tb.release(other)
+        tb.cmd(f"WAIT_STALL {other} 2000")
+        tb.hold(own)
+        tb.frame(own, 0, "awgn", 4.0)
+        tb.release(own)
+        tb.cmd(f"WAIT_STALL {own} 200")
+        tb.entry(own, 0, 0, 1 - tb.lookup(own, 0)[1].code)
+        tb.commit(own, wait=False)
+        tb.idle(200)
+        tb.read(COMMIT_STS, 1 << own, 0x3)
+        tb.hold(own)
+        tb.frame(own, 0, "awgn", 4.0)
+        tb.frame(own, 1, "awgn", 4.0)
+        tb.release(own)
+        tb.write(CORE_PARK, 0)
+        tb.poll(COMMIT_STS, 0, 0x3, 2000)
+        for p in range(2):
+            tb.wait_sent(p)
+        for s in range(2):
+            tb.wait_out(s)
+    tb.end()
+
+
 def commit_all_nowait(tb):
     tb.write(0x000C, 3)
     for s in range(2):
@@ -930,6 +972,7 @@ TESTS = {
     "rx2_wrr_skew_long": t_rx2_wrr_skew_long,
     "rx2_commit_load": t_rx2_commit_load,
     "rx2_commit_port": t_rx2_commit_port,
+    "rx2_commit_slot": t_rx2_commit_slot,
     "rx2_len_one": t_rx2_len_one,
     "rx2_abort_split": t_rx2_abort_split,
     "rx2_et_split": t_rx2_et_split,

@@ -212,9 +212,9 @@ toptb-turnover-long:
 # of rx2_z16, and the rest runs outside CI.
 TOPTB_RX2_STRESS16 := rx2_commit_port rx2_len_one rx2_rsv_fill rx2_et_split rx2_abort_split
 TOPTB_RX2_STRESS_LONG := rx2_skew rx2_hol rx2_wrr_skew rx2_commit_load rx2_stat_split \
-  rx2_reset_odd rx2_mix_a rx2_mix_b rx2_mix_c rx2_mix_long rx2_wrr_skew_long
+  rx2_reset_odd rx2_commit_slot rx2_mix_a rx2_mix_b rx2_mix_c rx2_mix_long rx2_wrr_skew_long
 TOPTB_RX2_STRESS_Z4 := $(TOPTB_RX2_STRESS16) rx2_skew rx2_hol rx2_wrr_skew rx2_commit_load \
-  rx2_stat_split rx2_reset_odd rx2_mix_a rx2_mix_b rx2_mix_c
+  rx2_stat_split rx2_reset_odd rx2_commit_slot rx2_mix_a rx2_mix_b rx2_mix_c
 # Known failures. With frames of both streams ready at a held egress, two
 # frames of one stream can leave back to back (rx2_alt_one_beat, and
 # rx2_egress_hold on the same fault).
