@@ -771,7 +771,8 @@ frames leave back to back. In RX2 the choice goes to the stream that did not
 send the previous frame when both heads are done.
 
 The choice stays open until the frame's first beat is read, and that read
-waits for a cycle in which the egress output is empty or accepts a beat. If
+waits for a cycle in which the egress path (the read register and the
+egress buffer) is empty or the egress output accepts a beat. If
 the other stream's head becomes done in the meantime and the chosen frame
 would repeat the stream of the frame before it, the chosen frame is put back
 at the head of its list and the other stream's frame takes its place. After a

@@ -281,9 +281,11 @@ module btn_rob
 
   // DELIVERY CHOICE
   // A choice stays open until the frame's first beat is read, and that read
-  // waits for a cycle in which the egress output is empty or moving. A frame
-  // of the other stream that becomes ready before then replaces a frame that
-  // would repeat the previous frame's stream.
+  // waits for a cycle in which the egress path is empty or the output moves.
+  // A frame of the other stream that becomes ready before then replaces a
+  // frame that would repeat the previous frame's stream. The read register
+  // counts as part of the path, because a one-beat frame read into an empty
+  // output would otherwise let the next frame's read follow at once.
   logic [NUM_STREAMS-1:0] head_ok;
   logic                   pick;
   logic                   prev_out_r;  // stream of the frame before the current one
@@ -451,7 +453,7 @@ module btn_rob
   assign o_out_tvalid = out_valid & i_rst_n;
   assign {o_out_tdata, o_out_tkeep, o_out_tlast, o_out_tuser, out_entry, out_buf} = out_word;
   assign out_pop = out_valid & i_out_tready;
-  assign out_moving = ~out_valid | i_out_tready;
+  assign out_moving = ~(out_valid | side_valid_r) | i_out_tready;
 
   assign entry_free = out_pop & o_out_tlast;
   assign entry_free_id = out_entry;

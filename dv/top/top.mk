@@ -209,17 +209,19 @@ toptb-turnover-long:
 # Two streams at unequal rates and lengths, one stream's head held up, commits
 # and errors on one stream, reserves, resets and random mixes
 # (dv/top/tests_rx2.py). The CI list took 49 CPU seconds on the coverage build
-# of rx2_z16, and the rest runs outside CI.
-TOPTB_RX2_STRESS16 := rx2_commit_port rx2_len_one rx2_rsv_fill rx2_et_split rx2_abort_split
+# of rx2_z16, and the rest runs outside CI. rx2_alt_one_beat holds the egress
+# while one-beat frames of both streams become ready, and checks that they
+# still leave in turn.
+TOPTB_RX2_STRESS16 := rx2_commit_port rx2_len_one rx2_rsv_fill rx2_et_split rx2_abort_split \
+  rx2_alt_one_beat
 TOPTB_RX2_STRESS_LONG := rx2_skew rx2_hol rx2_wrr_skew rx2_commit_load rx2_stat_split \
-  rx2_reset_odd rx2_commit_slot rx2_mix_a rx2_mix_b rx2_mix_c rx2_mix_long rx2_wrr_skew_long
+  rx2_reset_odd rx2_commit_slot rx2_mix_a rx2_mix_b rx2_mix_c rx2_mix_long rx2_wrr_skew_long \
+  rx2_egress_hold
 TOPTB_RX2_STRESS_Z4 := $(TOPTB_RX2_STRESS16) rx2_skew rx2_hol rx2_wrr_skew rx2_commit_load \
-  rx2_stat_split rx2_reset_odd rx2_commit_slot rx2_mix_a rx2_mix_b rx2_mix_c
-# Known failures. With frames of both streams ready at a held egress, two
-# frames of one stream can leave back to back (rx2_alt_one_beat, and
-# rx2_egress_hold on the same fault).
-TOPTB_RX2_STRESS16_FAIL ?= rx2_alt_one_beat rx2_egress_hold
-TOPTB_RX2_STRESS_Z4_FAIL ?= rx2_alt_one_beat rx2_egress_hold
+  rx2_stat_split rx2_reset_odd rx2_commit_slot rx2_mix_a rx2_mix_b rx2_mix_c rx2_egress_hold
+# Known failures
+TOPTB_RX2_STRESS16_FAIL ?=
+TOPTB_RX2_STRESS_Z4_FAIL ?=
 
 .PHONY: toptb-rx2-stress toptb-rx2-stress-known-fail toptb-rx2-stress-long
 
@@ -231,8 +233,10 @@ toptb-rx2-stress: toptb-bins
 	$(TOPTB_RUN) --run rx2_z16 $(filter-out $(TOPTB_RX2_STRESS16_FAIL),$(TOPTB_RX2_STRESS16))
 
 toptb-rx2-stress-known-fail: toptb-bins
-	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,rx2_z4)
-	-$(TOPTB_RUN) --run rx2_z16 $(TOPTB_RX2_STRESS16_FAIL) --run rx2_z4 $(TOPTB_RX2_STRESS_Z4_FAIL)
+	$(if $(TOPTB_RX2_STRESS16_FAIL)$(TOPTB_RX2_STRESS_Z4_FAIL), \
+	  -$(TOPTB_SUBMAKE) $(call TOPTB_BIN,rx2_z4))
+	$(if $(TOPTB_RX2_STRESS16_FAIL)$(TOPTB_RX2_STRESS_Z4_FAIL), \
+	  -$(TOPTB_RUN) --run rx2_z16 $(TOPTB_RX2_STRESS16_FAIL) --run rx2_z4 $(TOPTB_RX2_STRESS_Z4_FAIL))
 
 toptb-rx2-stress-long:
 	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,rx2_z16)
