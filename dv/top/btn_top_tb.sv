@@ -631,6 +631,8 @@ module btn_top_tb;
   int  burst_len = 0;
   bit  sink_hold = 1'b0;
   longint sink_force_cycle = -1;  // ready in this one cycle whatever the hold
+  int  sink_pat_len = 0;  // a fixed ready pattern of this many cycles replaces sink_prob
+  logic [63:0] sink_pat = '0;
 
   task automatic sink_run();
     int burst_left = 0;
@@ -644,6 +646,7 @@ module btn_top_tb;
       end
       if (cycle == sink_force_cycle) out_ready = 1'b1;
       else if (sink_hold || burst_left > 0) out_ready = 1'b0;
+      else if (sink_pat_len > 0) out_ready = sink_pat[cycle%sink_pat_len];
       else out_ready = (sink_rng.range(0, 99) < sink_prob);
       if (burst_left > 0) burst_left--;
     end
@@ -806,6 +809,21 @@ module btn_top_tb;
   int park_mask;
   int park_reads = 0;
   logic [7:0] parked_seen = '0;
+
+  // BEATS OF THE FRAME IN PROGRESS, index NUM_PORTS for the encoder input
+  int mid_beats [NUM_PORTS+1];
+
+  initial for (int p = 0; p <= NUM_PORTS; p++) mid_beats[p] = 0;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!rst_n) mid_beats[p] = 0;
+      else if (in_valid[p] && in_ready[p]) mid_beats[p] = in_last[p] ? 0 : mid_beats[p] + 1;
+    end
+    if (!rst_n) mid_beats[NUM_PORTS] = 0;
+    else if (enc_valid && enc_ready)
+      mid_beats[NUM_PORTS] = enc_last ? 0 : mid_beats[NUM_PORTS] + 1;
+  end
 
   // GOVERNOR AND DISPATCH MONITOR
   int     out_frames [2];  // egress frames per stream since reset of the bench
@@ -1307,6 +1325,27 @@ module btn_top_tb;
               fail($sformatf("stream %0d never read a limit below 8 in GOV_STS", s));
           end
         end
+        // SINK PATTERNS AND MID-FRAME WAITS
+        "BPPAT": begin
+          // Egress ready follows bit (cycle mod a) of mask b, and a of 0 returns to BP
+          logic [63:0] mask = '0;
+          void'($sscanf(line, "BPPAT %d %h", a, mask));
+          sink_pat_len = a;
+          sink_pat = mask;
+        end
+        "WAIT_BEATS": begin
+          // Port a (NUM_PORTS for the encoder input) has taken exactly b beats of its frame
+          longint start = cycle;
+          void'($sscanf(line, "WAIT_BEATS %d %d %d", a, b, c));
+          while (mid_beats[a] != b && cycle - start < longint'(c)) @(negedge clk);
+          if (mid_beats[a] != b) fail($sformatf("port %0d never held %0d beats of a frame", a, b));
+        end
+        "WAIT_OUTMID": begin
+          longint start = cycle;
+          void'($sscanf(line, "WAIT_OUTMID %d", a));
+          while (current.size() == 0 && cycle - start < longint'(a)) @(negedge clk);
+          if (current.size() == 0) fail("no egress frame was ever part delivered");
+        end
         "NOTE": $display("%s", line.substr(0, line.len() - 2));
         default: begin
           bit known;
@@ -1434,6 +1473,8 @@ module btn_top_tb;
   int          cw_prob = 100;
   bit          cw_hold = 1'b0;
   longint      cw_release_cycle = -1;  // the hold ends at the negedge of this cycle
+  int          cw_pat_len = 0;  // a fixed ready pattern of this many cycles replaces cw_prob
+  logic [63:0] cw_pat = '0;
   tb_rng       cw_rng;
 
   task automatic load_coded();
@@ -1458,7 +1499,8 @@ module btn_top_tb;
     forever begin
       @(negedge clk);
       if (cycle == cw_release_cycle) cw_hold = 1'b0;
-      cw_ready = !cw_hold && (cw_rng.range(0, 99) < cw_prob);
+      if (cw_pat_len > 0) cw_ready = !cw_hold && cw_pat[cycle%cw_pat_len];
+      else cw_ready = !cw_hold && (cw_rng.range(0, 99) < cw_prob);
     end
   endtask
 
@@ -2252,6 +2294,19 @@ module btn_top_tb;
         void'($sscanf(line, "CWBP %d", a));
         cw_prob = a;
       end
+      "CWPAT": begin
+        // Coded output ready follows bit (cycle mod a) of mask b, and a of 0 returns to CWBP
+        logic [63:0] mask = '0;
+        void'($sscanf(line, "CWPAT %d %h", a, mask));
+        cw_pat_len = a;
+        cw_pat = mask;
+      end
+      "WAIT_CWMID": begin
+        longint start = cycle;
+        void'($sscanf(line, "WAIT_CWMID %d", a));
+        while (cw_beat_index == 0 && cycle - start < longint'(a)) @(negedge clk);
+        if (cw_beat_index == 0) fail("no coded frame was ever part sent");
+      end
       "CWHOLD": begin
         void'($sscanf(line, "CWHOLD %d", a));
         cw_hold = a[0];
@@ -2474,7 +2529,8 @@ module btn_top_tb;
     case (cmd)
       "EGO", "EWAIT", "CWWAIT", "CWBP", "CWHOLD", "EEND", "EMARK", "ETPUT", "ESTEP", "EFIRST", "STATCHK",
           "STATALL", "STATMIN", "STATRUN", "STATMODEL", "STATDONE", "WINLAT", "SNAPEND", "WINREAD",
-          "IRQMEET", "WINSUM", "STEPDROP", "STATPART", "GATE", "CWDELAY", "SNAPIN", "SNAPABORT", "SNAPUNPARK":
+          "IRQMEET", "WINSUM", "STEPDROP", "STATPART", "GATE", "CWDELAY", "SNAPIN", "SNAPABORT", "SNAPUNPARK",
+          "CWPAT", "WAIT_CWMID":
       codec_command_run(cmd, line);
       default: known = 1'b0;
     endcase
