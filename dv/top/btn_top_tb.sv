@@ -2049,6 +2049,48 @@ module btn_top_tb;
     return (p == NUM_PORTS) ? (enc_valid && !enc_ready) : (in_valid[p] && !in_ready[p]);
   endfunction
 
+  // A write whose access cycle falls offset cycles from the cycle in which the gated first
+  // beat of input p is offered. With waits below 0 the wait states are measured on a write of
+  // 0 to the same address first (COMMIT), and the write is started that much earlier.
+  task automatic apb_gated(int p, int offset, logic [15:0] addr, logic [31:0] data, int waits,
+                           longint limit);
+    logic   [31:0] rdata;
+    logic          err;
+    longint        begun;
+    longint        target;
+    int            high = 0;
+    bit            ok;
+    if (waits < 0) begin
+      begun = cycle;
+      apb_transfer(1'b1, addr, 32'h0, 4'hF, rdata, err);
+      waits = int'(cycle - begun) - 2;
+    end
+    gate_reached(p, limit, ok);
+    if (!ok) return;
+    begun = cycle;
+    while (high < 8 && cycle - begun < limit) begin
+      high = port_ready(p) ? high + 1 : 0;
+      @(negedge clk);
+    end
+    if (high < 8) begin
+      fail($sformatf("%s TREADY never stayed high before the gated beat", port_name(p)));
+      return;
+    end
+    target = cycle + 4 + waits + (offset < 0 ? -offset : 0);
+    gate_accept[p] = -1;
+    gate_go[p] = target - 1;
+    while (cycle < target + offset - 2 - waits) @(negedge clk);
+    apb_transfer(1'b1, addr, data, 4'hF, rdata, err);
+    $display("FIGURE write_%h_meets_%s_offset_%0d waits %0d", addr, port_name(p), offset, waits);
+    if (err) fail($sformatf("write %h got PSLVERR", addr));
+    if (cycle != target + offset)
+      fail($sformatf("write %h ended in cycle %0d, wanted %0d", addr, cycle, target + offset));
+    gate_accepted(p, target, ok);
+    if (!ok)
+      fail($sformatf("%s gated beat taken in cycle %0d, offered for %0d", port_name(p),
+                     gate_accept[p], target));
+  endtask
+
   // The encoder input stalls on a frame's last beat while the coded output is held, and takes
   // it a fixed delay after the hold ends. The delay is measured here.
   longint cw_delay = -1;
@@ -2301,6 +2343,13 @@ module btn_top_tb;
         cw_pat_len = a;
         cw_pat = mask;
       end
+      "APBIN": begin
+        // Input a, offset b, address c, data d, then the wait states (-1 to measure) and a limit
+        int waits;
+        int limit;
+        void'($sscanf(line, "APBIN %d %d %h %h %d %d", a, b, c, d, waits, limit));
+        apb_gated(a, b, 16'(c), 32'(d), waits, longint'(limit));
+      end
       "WAIT_CWMID": begin
         longint start = cycle;
         void'($sscanf(line, "WAIT_CWMID %d", a));
@@ -2530,7 +2579,7 @@ module btn_top_tb;
       "EGO", "EWAIT", "CWWAIT", "CWBP", "CWHOLD", "EEND", "EMARK", "ETPUT", "ESTEP", "EFIRST", "STATCHK",
           "STATALL", "STATMIN", "STATRUN", "STATMODEL", "STATDONE", "WINLAT", "SNAPEND", "WINREAD",
           "IRQMEET", "WINSUM", "STEPDROP", "STATPART", "GATE", "CWDELAY", "SNAPIN", "SNAPABORT", "SNAPUNPARK",
-          "CWPAT", "WAIT_CWMID":
+          "CWPAT", "WAIT_CWMID", "APBIN":
       codec_command_run(cmd, line);
       default: known = 1'b0;
     endcase

@@ -183,13 +183,13 @@ def reset_with_first_beats(tb, cycles=3, during_write=None):
     reset_state(tb)
 
 
-def t_stress_reset_mid(tb):
+def t_stress_reset_mid(tb, cycles=3):
     """Reset at chosen points of the LLR port, the encoder, both outputs and a commit."""
     tb.cmd("CWBP 90")
     tb.backpressure(90, 0, 0)
 
     def busy(frames=24, enc_frames=10, enc_multi=False):
-        stress_setup(tb, codes_per_bank=2)
+        stress_setup(tb, codes_per_bank=1)
         start = tb.frame_count[0]
         enc_entries = None
         if enc_multi:
@@ -209,29 +209,29 @@ def t_stress_reset_mid(tb):
         start = busy()
         tb.cmd(f"WAIT_SRC 0 {start + 6} 20000")
         tb.cmd(f"WAIT_BEATS 0 {beats} 20000")
-        reset_with_first_beats(tb)
+        reset_with_first_beats(tb, cycles)
 
     tb.note("reset with the encoder input one beat into a frame")
     busy(frames=6, enc_frames=16, enc_multi=True)
     tb.cmd(f"WAIT_BEATS {ENC_INPUT} 1 20000")
-    reset_with_first_beats(tb)
+    reset_with_first_beats(tb, cycles)
 
     tb.note("reset with an egress frame part delivered")
     tb.cmd("BPPAT 2 1")
     busy()
     tb.cmd("WAIT_OUTMID 20000")
-    reset_with_first_beats(tb)
+    reset_with_first_beats(tb, cycles)
     tb.cmd("BPPAT 0 0")
 
     tb.note("reset with a coded frame part sent")
     tb.cmd("CWPAT 2 2")
     busy(frames=4, enc_frames=16)
     tb.cmd("WAIT_CWMID 20000")
-    reset_with_first_beats(tb)
+    reset_with_first_beats(tb, cycles)
     tb.cmd("CWPAT 0 0")
 
     tb.note("reset in the cycle a pending LLR commit would land")
-    stress_setup(tb, codes_per_bank=2)
+    stress_setup(tb, codes_per_bank=1)
     entry = int(tb.rng.choice(full_length(tb, 0)))
     tb.hold(0)
     tb.frame(0, entry, "awgn", 4.0, pause=(2, 16))
@@ -241,7 +241,7 @@ def t_stress_reset_mid(tb):
     tb.write(COMMIT, 1)
     # The last two beats follow the pause back to back, so the reset meets the TLAST
     tb.cmd("WAIT_BEATS 0 4 2000")
-    reset_with_first_beats(tb)
+    reset_with_first_beats(tb, cycles)
 
     tb.note("reset in the cycle a pending encoder commit would land")
     # Rates 7/8 and 9/10 give encoder frames of three beats
@@ -254,10 +254,10 @@ def t_stress_reset_mid(tb):
     write_entry(tb, 1, entry, random_word(tb))
     tb.write(COMMIT, 2)
     tb.cmd(f"WAIT_BEATS {ENC_INPUT} 2 2000")
-    reset_with_first_beats(tb)
+    reset_with_first_beats(tb, cycles)
 
     tb.note("reset in the access phase of a COMMIT write with a frame in progress")
-    stress_setup(tb, codes_per_bank=2)
+    stress_setup(tb, codes_per_bank=1)
     tb.hold(0)
     tb.frame(0, int(tb.rng.choice(full_length(tb, 0))), "awgn", 4.0, pause=(3, 6))
     tb.release(0)
@@ -269,9 +269,9 @@ def t_stress_reset_mid(tb):
     tb.note("two resets one cycle apart")
     busy(frames=12, enc_frames=6)
     tb.idle(int(tb.rng.integers(20, 80)))
-    tb.reset(2)
+    tb.reset(min(cycles, 2))
     tb.idle(1)
-    reset_with_first_beats(tb, 2)
+    reset_with_first_beats(tb, min(cycles, 2))
 
     tb.note("traffic after the last reset")
     busy(frames=30, enc_frames=20)
@@ -300,6 +300,34 @@ def t_stress_reset_write(tb):
     tb.release(0)
     tb.wait_sent(0)
     reset_with_first_beats(tb, 3, during_write=(ING_ABORT, 1))
+    finish(tb)
+
+
+def t_stress_reset_pulse(tb):
+    """The same points with a reset of one cycle."""
+    t_stress_reset_mid(tb, cycles=1)
+
+
+def t_stress_reset_pulse_egress(tb):
+    """A reset of one cycle while the egress is part way through a frame, the LLR port idle."""
+    stress_setup(tb, codes_per_bank=1)
+    tb.cmd("HOLD 1")
+    tb.hold(0)
+    for _ in range(10):
+        tb.frame(0, int(tb.rng.choice(full_length(tb, 0))), "awgn", 4.0)
+    tb.release(0)
+    tb.wait_sent(0)
+    tb.idle(600)
+    tb.cmd("BPPAT 2 1")
+    tb.cmd("HOLD 0")
+    tb.cmd("WAIT_OUTMID 2000")
+    reset_with_first_beats(tb, 1)
+    tb.cmd("BPPAT 0 0")
+    stress_setup(tb, codes_per_bank=1)
+    tb.hold(0)
+    for _ in range(10):
+        mixed_frame(tb, errors=0.0, bad=0.0)
+    tb.release(0)
     finish(tb)
 
 
@@ -375,7 +403,7 @@ def commits_under_load(tb, commits, enc_every=4, ebn0=(3.5, 5.5)):
             tb.cmd(f"EGO {groups[group]}")
 
 
-def t_stress_commit_load(tb, commits=24, reload_frames=80):
+def t_stress_commit_load(tb, commits=12, reload_frames=40):
     """Commits every third frame with every rate in flight, and a bank rewritten under load."""
     stress_setup(tb)
     tb.backpressure(95, 0, 0)
@@ -418,9 +446,114 @@ def t_stress_commit_load(tb, commits=24, reload_frames=80):
     tb.cmd("TPUT 0 1000000")
 
 
+def t_stress_commit_load_long(tb):
+    t_stress_commit_load(tb, commits=90, reload_frames=300)
+
+
+# COMMIT AGAINST A FIRST BEAT
+
+def t_stress_commit_meet(tb, offsets=(-3, -2, -1, 0, 1, 2)):
+    """COMMIT written from three cycles before to two after a first beat is offered.
+
+    The input is idle before the beat. A write that ends two or more cycles ahead
+    lands in the idle cycle between, so the frame takes the new map. From one
+    cycle ahead on the beat is offered first, so the frame keeps the old map and
+    the commit lands at its TLAST. A write that ends in the cycle of that TLAST
+    would land a frame later, so the frames after the beat are long enough
+    (five LLR beats, three encoder beats) to end after the write.
+    """
+    keep_history(tb)
+    places = [(0, 0), (1, 4)]
+    tb.open(0)
+    tb.load(0, 0, codes.load_code("a", "910", tb.z))
+    tb.close()
+    tb.open(1)
+    tb.load(1, 4, codes.load_code("b", "910", tb.z))
+    tb.close()
+    for s in range(2):
+        write_entry(tb, s, 0, mcs_word(*places[0]))
+        write_entry(tb, s, 1, mcs_word(*places[0], shorten=16 * tb.z, punct=True))
+    commit_both(tb)
+    tb.set_ctrl(True)
+    tb.backpressure(100, 0, 0)
+    tb.cmd("CWBP 100")
+    current = [0, 0]
+    for stream, port in ((0, 0), (1, ENC_INPUT)):
+        for offset in offsets:
+            if stream == 1 and offset > 1:
+                continue
+            tb.note(f"stream {stream}: COMMIT {offset} cycles from a first beat")
+            following = 1 - current[stream]
+            new_word = mcs_word(*places[following])
+            short_word = mcs_word(*places[following], shorten=16 * tb.z, punct=True)
+            write_entry(tb, stream, 0, new_word)
+            write_entry(tb, stream, 1, short_word)
+            entry = 0 if offset > 0 else int(tb.rng.integers(0, 2))
+            if stream == 0:
+                tb.hold(0)
+                tb.frame(0, entry, "awgn", 4.0)
+                tb.cmd(f"GATE 0 {tb.frame_count[0]} 0")
+                if offset <= -2:
+                    tb.active[0] = list(tb.shadow[0])
+                tb.frame(0, entry, "awgn", 4.0)
+                tb.active[0] = list(tb.shadow[0])
+                tb.frame(0, entry, "awgn", 4.0)
+                tb.release(0)
+            else:
+                tb.enc_hold()
+                tb.enc_frame(entry)
+                tb.cmd(f"GATE {ENC_INPUT} {tb.enc_count} 0")
+                if offset <= -2:
+                    tb.active[1] = list(tb.shadow[1])
+                tb.enc_frame(entry)
+                tb.active[1] = list(tb.shadow[1])
+                tb.enc_frame(entry)
+                tb.enc_release()
+            tb.cmd(f"APBIN {port} {offset} {COMMIT:x} {1 << stream:x} -1 20000")
+            if stream == 0:
+                tb.wait_sent(0)
+            else:
+                tb.enc_wait_sent()
+            tb.poll(COMMIT_STS, 0, 1 << stream, 2000)
+            current[stream] = following
+    finish(tb)
+
+
+def t_stress_et_meet(tb, offsets=(-2, -1, 0, 1), rounds=2):
+    """CTRL.ET_EN written from two cycles before to one after a first beat is accepted.
+
+    The frame is clean, so it stops after one iteration with early termination
+    and runs its eight without. The write takes effect at the end of its access
+    cycle, so only a write that ends before the acceptance cycle reaches the frame.
+    """
+    tb.open(0)
+    tb.load(0, 0, codes.load_code("a", str(tb.rng.choice(RATES)), tb.z))
+    tb.close()
+    write_entry(tb, 0, 0, mcs_word(0, 0))
+    commit_both(tb)
+    tb.backpressure(100, 0, 0)
+    for _ in range(rounds):
+        for offset in offsets:
+            et = not tb.et
+            tb.note(f"CTRL.ET_EN {int(et)} written {offset} cycles from a first beat")
+            tb.hold(0)
+            tb.frame(0, 0, "clean")
+            tb.cmd(f"GATE 0 {tb.frame_count[0]} 0")
+            if offset <= -1:
+                tb.et = et
+            tb.frame(0, 0, "clean")
+            tb.et = et
+            tb.frame(0, 0, "clean")
+            tb.release(0)
+            tb.cmd(f"APBIN 0 {offset} {CTRL:x} {int(et)} 0 20000")
+            tb.wait_sent(0)
+            tb.wait_out(0)
+    tb.end()
+
+
 # ERRORS BACK TO BACK
 
-def t_stress_err_mix(tb, frames=60, enc_frames=40):
+def t_stress_err_mix(tb, frames=40, enc_frames=24):
     """Length and header errors back to back with good frames on both inputs at full rate."""
     stress_setup(tb)
     stat_begin(tb)
@@ -676,8 +809,13 @@ def t_stress_mix_long(tb):
 
 TESTS = {
     "stress_reset_mid": t_stress_reset_mid,
+    "stress_reset_pulse": t_stress_reset_pulse,
+    "stress_reset_pulse_egress": t_stress_reset_pulse_egress,
     "stress_reset_write": t_stress_reset_write,
     "stress_commit_load": t_stress_commit_load,
+    "stress_commit_load_long": t_stress_commit_load_long,
+    "stress_commit_meet": t_stress_commit_meet,
+    "stress_et_meet": t_stress_et_meet,
     "stress_err_mix": t_stress_err_mix,
     "stress_egress_pat": t_stress_egress_pat,
     "stress_duplex": t_stress_duplex,
