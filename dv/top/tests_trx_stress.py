@@ -649,7 +649,7 @@ def abort_both(tb, llr_cut, enc_cut, commit=False):
     tb.hold(0)
     tb.frame(0, llr_entry, "awgn", 4.0, error="abort", cut=llr_cut)
     tb.enc_hold()
-    tb.enc_frame(enc_entry, error="abort", pause=None)
+    tb.enc_frame(enc_entry, error="abort")
     tb.release(0)
     tb.enc_release()
     tb.wait_sent(0)
