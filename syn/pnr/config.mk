@@ -207,3 +207,12 @@ export PLACE_DENSITY = $(or $(density.$(PNR_UNIT)),0.5)
 # register block and the LLR buffer met hold on the global route estimate
 # and then missed it at BC by 5.8 and 10.0 ps on the routed parasitics.
 export HOLD_SLACK_MARGIN = 25
+
+# DETAILED ROUTING
+# Detailed routing runs on PNR_ROUTE_JOBS threads and every other step on
+# NUM_CORES, because its memory grows with the threads. On one thread
+# btn_core_map routed to the same 23,525 um and 53,091 vias as on three, with
+# the same violations after every iteration, at a peak of 1.21 GB instead of
+# 1.64 GB. It took 15 instead of 11 minutes on a loaded machine.
+PNR_ROUTE_JOBS ?= 1
+do-5_2_route: override NUM_CORES = $(PNR_ROUTE_JOBS)
