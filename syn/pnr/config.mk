@@ -99,8 +99,16 @@ die.btn_enc_in = 0 0 100 100
 core.btn_enc_in = 5 5 95 95
 die.btn_enc_acc = 0 0 80 80
 core.btn_enc_acc = 5 5 75 75
+
+# The ingress unit keeps its 160 um die for the pins, 672 of which are
+# i_code_cfg bits without a load. Its 5,600 um2 of cells filled only three
+# quarters of a 150 um core at the 0.5 placement density, so the core is a
+# 120 um square in the middle. Global placement there reached 39 % at a
+# congestion estimate of 0.74 (0.71 on the full core) with 5 % more wire. A
+# smaller core saves memory in detailed routing, where btn_core_map took 40 %
+# more in its first iteration on a core four times as large.
 die.btn_ing = 0 0 160 160
-core.btn_ing = 5 5 155 155
+core.btn_ing = 20 20 140 140
 
 # On a full core the load stage's flops spread along the die edges, and hold
 # repair in CTS stopped at its limit of 11,778 buffers (RSZ-0060). The cells
