@@ -127,9 +127,9 @@ core.btn_cnu_own = 5 5 25 25
 # along the die edges, and CTS buffers dropped into the halo gaps had no legal
 # site within reach (DPL-0036 at 40 % and at 30 %). In four columns each
 # column holds one bank and each facing pair one stream. The columns set the
-# height. On a 150 um die the two channels were placed at 17 and 21 %
-# density, and at 110 um they are placed at 32 and 34 % with the same
-# congestion estimate (0.92), on 29 % less core.
+# height. On a 150 um die global placement left the two channels at 17 and
+# 21 % density, and at 110 um it leaves them at 32 and 34 % with a congestion
+# estimate of 0.92 against 0.91, on 29 % less core.
 die.btn_stat = 0 0 110 200
 core.btn_stat = 5 5 105 195
 macros.btn_stat = $(PNR_CONFIG_DIR)/macros.tcl
