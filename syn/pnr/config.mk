@@ -99,8 +99,16 @@ die.btn_enc_in = 0 0 100 100
 core.btn_enc_in = 5 5 95 95
 die.btn_enc_acc = 0 0 80 80
 core.btn_enc_acc = 5 5 75 75
+
+# The ingress unit keeps its 160 um die for the pins, 672 of which are
+# i_code_cfg bits without a load. Its 5,600 um2 of cells filled only three
+# quarters of a 150 um core at the 0.5 placement density, so the core is a
+# 120 um square in the middle. Global placement there reached 39 % at a
+# congestion estimate of 0.74 (0.71 on the full core) with 5 % more wire. A
+# smaller core saves memory in detailed routing, where btn_core_map took 40 %
+# more in its first iteration on a core four times as large.
 die.btn_ing = 0 0 160 160
-core.btn_ing = 5 5 155 155
+core.btn_ing = 20 20 140 140
 
 # On a full core the load stage's flops spread along the die edges, and hold
 # repair in CTS stopped at its limit of 11,778 buffers (RSZ-0060). The cells
@@ -118,9 +126,12 @@ core.btn_cnu_own = 5 5 25 25
 # The default macro placer lined the statistics unit's 24 register files
 # along the die edges, and CTS buffers dropped into the halo gaps had no legal
 # site within reach (DPL-0036 at 40 % and at 30 %). In four columns each
-# column holds one bank and each facing pair one stream.
-die.btn_stat = 0 0 150 200
-core.btn_stat = 5 5 145 195
+# column holds one bank and each facing pair one stream. The columns set the
+# height. On a 150 um die global placement left the two channels at 17 and
+# 21 % density, and at 110 um it leaves them at 32 and 34 % with a congestion
+# estimate of 0.92 against 0.91, on 29 % less core.
+die.btn_stat = 0 0 110 200
+core.btn_stat = 5 5 105 195
 macros.btn_stat = $(PNR_CONFIG_DIR)/macros.tcl
 
 # The LLR buffer's 20 register files have all their pins on one long edge
@@ -204,3 +215,12 @@ export PLACE_DENSITY = $(or $(density.$(PNR_UNIT)),0.5)
 # register block and the LLR buffer met hold on the global route estimate
 # and then missed it at BC by 5.8 and 10.0 ps on the routed parasitics.
 export HOLD_SLACK_MARGIN = 25
+
+# DETAILED ROUTING
+# Detailed routing runs on PNR_ROUTE_JOBS threads and every other step on
+# NUM_CORES, because its memory grows with the threads. On one thread
+# btn_core_map routed to the same 23,525 um and 53,091 vias as on three, with
+# the same violations after every iteration, at a peak of 1.21 GB instead of
+# 1.64 GB. It took 15 instead of 11 minutes on a loaded machine.
+PNR_ROUTE_JOBS ?= 1
+do-5_2_route: override NUM_CORES = $(PNR_ROUTE_JOBS)
