@@ -362,6 +362,8 @@ module btn_csr
   // read taken from the registers in that cycle, which hold their reset values.
   // A code-table access or STAT read selected in the last reset cycle raises
   // its request in the first cycle after reset, so it keeps its wait states.
+  // Only a transfer in its setup cycle is taken in reset. An access phase
+  // that reset cut short is dropped.
   logic                  take;
   logic                  ct_ack;
   logic                  st_ack;
@@ -370,6 +372,7 @@ module btn_csr
   logic [          31:0] prdata_r;
   logic                  ct_req_r;
   logic                  st_req_r;
+  logic                  reset_setup;
   logic                  reset_take;
   logic                  reset_take_r;
   logic                  write_r;
@@ -377,8 +380,9 @@ module btn_csr
   logic [          31:0] wdata_r;
   logic                  local_write_r;
 
+  assign reset_setup = i_psel && !i_penable;
   assign take       = i_psel && !pready_r && !ct_req_r && !st_req_r;
-  assign reset_take = i_psel && !ct_forward && !st_forward;
+  assign reset_take = reset_setup && !ct_forward && !st_forward;
   assign ct_ack     = ct_req_r && i_ct_ack;
   assign st_ack     = st_req_r && i_st_ack;
 
@@ -387,8 +391,8 @@ module btn_csr
       pready_r      <= reset_take;
       pslverr_r     <= reset_take && local_err;
       prdata_r      <= '0;
-      ct_req_r      <= i_psel && ct_forward;
-      st_req_r      <= i_psel && st_forward;
+      ct_req_r      <= reset_setup && ct_forward;
+      st_req_r      <= reset_setup && st_forward;
       reset_take_r  <= reset_take;
       local_write_r <= reset_take && i_pwrite && !local_err;
     end else begin

@@ -621,11 +621,13 @@ module btn_disp
 
   assign load_any = |o_load_valid;
 
+  // The flags that start a check are cleared in reset, so that a reset of
+  // one cycle does not carry a read or load of the reset cycle into the next.
   always_ff @(posedge i_clk) begin
-    prev_read_r       <= o_lbuf_rd_en;
+    prev_read_r       <= i_rst_n && o_lbuf_rd_en;
     prev_pair_r       <= o_lbuf_rd_pair;
     prev_slot_r       <= o_lbuf_rd_slot;
-    prev_load_any_r   <= load_any;
+    prev_load_any_r   <= i_rst_n && load_any;
     prev_valid_r      <= o_load_valid;
     prev_beat_r       <= o_load_beat;
     prev_frame_r      <= o_load_frame;

@@ -71,8 +71,9 @@ module btn_rob_out #(
   logic             stall_r;
   logic [WIDTH-1:0] stall_data_r;
 
+  // A stall of the reset cycle is not carried past a reset of one cycle.
   always_ff @(posedge i_clk) begin
-    stall_r      <= o_valid & ~i_ready;
+    stall_r      <= i_rst_n & o_valid & ~i_ready;
     stall_data_r <= o_data;
   end
 
