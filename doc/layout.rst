@@ -253,13 +253,14 @@ Layout results
 --------------
 
 Every run below was made with ``make pnr-unit-<run>`` (one step of
-``make pnr``) at Z = 16 on a machine that other jobs kept at a load of 13 to
-44 on eight cores. The runs up to the second ``btn_lbuf`` used four threads
-and no hold margin, and the later runs three threads and the 25 ps margin.
-The figures come from ``syn/pnr/report.tcl`` and the run's time file. Slack
-is the worst over all paths at the corner, in ps. For a run that stopped
-before routing, the cells are those after synthesis and the utilization is
-the one the config sets.
+``make pnr``) at Z = 16, on a machine that other jobs kept at a load of 13 to
+44 on eight cores. The table gives the last attempt of each run of
+``make pnr``. The figures come from ``syn/pnr/report.tcl`` and the run's time
+file. Slack is the worst over all paths at the corner, in ps. For a run that
+did not reach the end, the cells are those after synthesis and the
+utilization is the one the config sets. The two ``btn_csr`` runs and the two
+``btn_lbuf`` runs used four threads and no hold margin, and the later runs
+three threads and the 25 ps margin.
 
 .. list-table::
    :header-rows: 1
@@ -273,7 +274,7 @@ the one the config sets.
      - DRC
      - Run time, peak memory
      - Result
-   * - ``btn_gov`` (TRX)
+   * - ``btn_gov``
      - 564
      - 0
      - 46 %
@@ -282,7 +283,7 @@ the one the config sets.
      - 0
      - 5 min 3 s, 1.3 GB
      - passed
-   * - ``btn_csr`` (TRX), die 90 um square, second attempt
+   * - ``btn_csr``, die 90 um square
      - 9,939
      - 0
      - 19 %
@@ -290,53 +291,8 @@ the one the config sets.
      - 1,122.5 / -5.8
      - 0
      - 52 min 3 s, 5.6 GB
-     - missed, hold at BC after routing
-   * - ``btn_stat`` (TRX), 40 %, first attempt
-     - 25,559 after synthesis
-     - 24
-     - 40 % (set)
-     -
-     -
-     -
-     - 20 min 35 s, 0.8 GB
-     - failed in CTS, no legal site for one clock buffer (DPL-0036)
-   * - ``btn_lbuf`` (TRX), four macro columns, second attempt
-     - 11,432
-     - 20
-     - 22 %
-     - 1,011.9 / 44.0
-     - 1,505.0 / -10.0
-     - 0
-     - 48 min 45 s, 13.3 GB
-     - missed, hold at BC after routing
-   * - ``btn_core_turn``
-     - 573
-     - 0
-     - 41 %
-     - 922.4 / 56.0
-     - 1,345.5 / 1.9
-     - 0
-     - 27 min 29 s, 1.4 GB
-     - passed
-   * - ``btn_core_channel``, slot entry not yet registered
-     - 368
-     - 0
-     - 42 %
-     - 1,129.2 / 58.9
-     - 1,300.8 / 15.9
-     - 0
-     - 3 min 28 s, 1.3 GB
-     - passed
-   * - ``btn_core_map``
-     - 4,850
-     - 0
-     - 43 %
-     - 338.2 / 85.5
-     - 937.3 / 28.7
-     - 0
-     - 8 min 46 s, 1.8 GB
-     - passed
-   * - ``btn_stat`` (TRX), 30 %, density 0.45, second attempt
+     - missed after two attempts, BC hold after routing, without the hold margin
+   * - ``btn_stat``, 30 %, density 0.45
      - 25,559 after synthesis
      - 24
      - 30 % (set)
@@ -344,17 +300,35 @@ the one the config sets.
      -
      -
      - 15 min 56 s, 0.8 GB
-     - missed, failed in CTS, no legal site for four clock buffers (DPL-0036)
-   * - ``btn_rob`` (TRX), die 160 um square, four macro columns
-     - 32,467 after synthesis
+     - missed after two attempts, no legal site for four clock buffers in CTS (DPL-0036)
+   * - ``btn_rob``, four macro columns
+     - 34,053
      - 12
-     - 36 % after global routing
+     - 35.5 %
+     - 867.0 / 71.2
+     - 1,365.1 / 9.5
+     - 0
+     - 1 h 52 min 48 s in two parts, 14.2 GB
+     - passed. Detailed routing was run again from the global route of the first part
+   * - ``btn_ctab_bank``, three macro columns
+     - 13,727
+     - 6
+     - 52.4 %
+     - 572.9 / 85.6
+     - 1,024.8 / 28.2
+     - 0
+     - 44 min 52 s, 7.7 GB
+     - passed
+   * - ``btn_ctab_mask``
+     - 33,138 after synthesis
+     - 0
+     - 40 % (set)
      -
      -
      -
-     - 46 min 13 s, 10.8 GB
-     - killed for memory in detailed route (10.8 GB), after CTS and global routing
-   * - ``btn_ctab_commit`` (TRX)
+     -
+     - stopped in detailed routing for memory, after CTS and global routing (WC setup 785.7 ps on the global route)
+   * - ``btn_ctab_commit``
      - 6,552
      - 0
      - 62 %
@@ -362,71 +336,17 @@ the one the config sets.
      - 1,152.6 / 21.4
      - 0
      - 1 h 0 min 51 s, 2.4 GB
-     - passed. Stopped for 46 min 9 s of the run time while ``btn_rob`` ran
-   * - ``btn_core_code``, with its P0 selects registered
-     - 1,113
-     - 0
-     - 42 %
-     - 1,323.8 / 45.8
-     - 1,677.0 / 27.4
-     - 0
-     - 4 min 48 s, 1.3 GB
-     - passed (1,077 cells before the selects were registered, also passed)
-   * - ``btn_core_read``, die 80 um square
-     - 2,700
-     - 0
-     - 6 %
-     - 739.0 / 120.1
-     - 1,087.8 / 49.0
-     - 0
-     - 9 min 10 s, 2.1 GB
      - passed
-   * - ``btn_core_channel``, slot entry registered
-     - 428
+   * - ``btn_ctab_own``
+     - 10,194 after synthesis
      - 0
-     - 46 %
-     - 1,487.0 / 46.5
-     - 1,748.1 / 29.3
-     - 0
-     - 3 min 28 s, 1.2 GB
-     - passed
-   * - ``btn_cnu_check``
-     - 3,027
-     - 0
-     - 43 %
-     - 797.1 / 70.3
-     - 1,307.8 / 25.8
-     - 0
-     - 11 min 10 s, 3.3 GB
-     - passed
-   * - ``btn_enc_out`` (TRX)
-     - 6,387
-     - 0
-     - 42 %
-     - 1,230.9 / 57.3
-     - 1,358.4 / 22.3
-     - 0
-     - 16 min 30 s, 2.9 GB
-     - passed
-   * - ``btn_enc_acc`` (TRX), die 80 um square
-     - 15,175
-     - 0
-     - 36 %
-     - 681.2 / 58.8
-     - 1,097.4 / 25.6
-     - 0
-     - 26 min 57 s, 5.2 GB
-     - passed
-   * - ``btn_enc_par`` (TRX)
-     - 8,979
-     - 0
-     - 43 %
-     - 1,335.6 / 62.3
-     - 1,672.7 / 21.7
-     - 0
-     - 15 min 56 s, 3.3 GB
-     - passed
-   * - ``btn_enc_in`` (TRX), die 100 um square
+     - 40 % (set)
+     -
+     -
+     -
+     -
+     - failed in pin placement, 6,235 ports on a 55 um die (PPL-0024), first attempt
+   * - ``btn_enc_in``, die 100 um square
      - 7,753
      - 0
      - 13 %
@@ -435,14 +355,149 @@ the one the config sets.
      - 0
      - 15 min 47 s, 4.7 GB
      - passed
-   * - ``btn_core_col``, die 90 um square, slot entry registered
-     - 5,423
+   * - ``btn_enc_acc``, die 80 um square
+     - 15,175
      - 0
-     - 10 %
-     - 820.2 / 27.4
-     - 1,117.7 / 21.6
+     - 36 %
+     - 681.2 / 58.8
+     - 1,097.4 / 25.6
      - 0
-     - 11 min 55 s, 4.5 GB
+     - 26 min 57 s, 5.2 GB
+     - passed
+   * - ``btn_enc_par``
+     - 8,979
+     - 0
+     - 43 %
+     - 1,335.6 / 62.3
+     - 1,672.7 / 21.7
+     - 0
+     - 15 min 56 s, 3.3 GB
+     - passed
+   * - ``btn_enc_out``
+     - 6,387
+     - 0
+     - 42 %
+     - 1,230.9 / 57.3
+     - 1,358.4 / 22.3
+     - 0
+     - 16 min 30 s, 2.9 GB
+     - passed
+   * - ``btn_enc_own``
+     - 21,134
+     - 0
+     - 41.3 %
+     - 1,050.3 / 53.6
+     - 1,510.4 / 15.8
+     - 0
+     - 1 h 31 min 57 s, 7.5 GB
+     - passed
+   * - ``btn_disp``, 140 um core in a 360 um die
+     - 13,320 after synthesis
+     - 0
+     -
+     -
+     -
+     -
+     -
+     - no result yet from the second attempt
+   * - ``btn_disp-rx2``, 140 um core in a 360 um die
+     - 13,320 after synthesis
+     - 0
+     -
+     -
+     -
+     -
+     -
+     - stopped in detailed routing to free memory for other runs, after CTS and global routing
+   * - ``btn_ing``, die 160 um square
+     - 35,478 after synthesis
+     - 0
+     -
+     -
+     -
+     -
+     -
+     - stopped in detailed routing at 15.4 GB to free memory, after CTS and global routing
+   * - ``btn_ing-rx2``, die 160 um square
+     - 34,031 after synthesis
+     - 0
+     -
+     -
+     -
+     -
+     -
+     - not run
+   * - ``btn_lbuf``, four macro columns
+     - 11,432
+     - 20
+     - 22 %
+     - 1,011.9 / 44.0
+     - 1,505.0 / -10.0
+     - 0
+     - 48 min 45 s, 13.3 GB
+     - missed after two attempts, BC hold after routing, without the hold margin
+   * - ``btn_lbuf-rx2``, four macro columns
+     - 8,066 after synthesis
+     - 20
+     -
+     -
+     -
+     -
+     -
+     - not run
+   * - ``btn_csr-rx2``, die 90 um square
+     - 8,567 after synthesis
+     - 0
+     -
+     -
+     -
+     -
+     -
+     - no result yet
+   * - ``btn_stat-rx2``, four macro columns
+     - 26,942 after synthesis
+     - 24
+     -
+     -
+     -
+     -
+     -
+     - stopped in detailed routing at 10.6 GB to free memory, after CTS and global routing (WC setup 625.7 ps, hold 25.0 ps on the global route)
+   * - ``btn_rob-rx2``, four macro columns
+     - 32,242 after synthesis
+     - 12
+     -
+     -
+     -
+     -
+     -
+     - not run
+   * - ``btn_core_col``, die 90 um square
+     - 5,311
+     - 0
+     - 10.3 %
+     - 807.4 / 45.2
+     - 1,149.2 / 18.2
+     - 0
+     - 20 min 43 s, 4.9 GB
+     - passed
+   * - ``btn_core_channel``
+     - 426
+     - 0
+     - 45.2 %
+     - 1,484.7 / 47.6
+     - 1,748.4 / 28.8
+     - 0
+     - 4 min 39 s, 1.2 GB
+     - passed
+   * - ``btn_core_read``, die 80 um square
+     - 2,700
+     - 0
+     - 6 %
+     - 739.0 / 120.1
+     - 1,087.8 / 49.0
+     - 0
+     - 9 min 10 s, 2.1 GB
      - passed
    * - ``btn_core_lane``, die 60 um square
      - 7,708
@@ -453,6 +508,42 @@ the one the config sets.
      - 0
      - 9 min 32 s, 3.1 GB
      - passed
+   * - ``btn_cnu_check``
+     - 3,027
+     - 0
+     - 43 %
+     - 797.1 / 70.3
+     - 1,307.8 / 25.8
+     - 0
+     - 11 min 10 s, 3.3 GB
+     - passed
+   * - ``btn_cnu_own``, die 30 um square
+     - 32
+     - 0
+     - 0.9 %
+     - 1,717.9 / 58.1
+     - 1,841.9 / 33.1
+     - 0
+     - 3 min 12 s, 0.9 GB
+     - passed
+   * - ``btn_core_stage``, 200 um core in a 560 um die
+     - 19,708 after synthesis
+     - 0
+     -
+     -
+     -
+     -
+     -
+     - first attempt failed in CTS at the hold buffer limit (RSZ-0060)
+   * - ``btn_core_turn``
+     - 573
+     - 0
+     - 41 %
+     - 922.4 / 56.0
+     - 1,345.5 / 1.9
+     - 0
+     - 27 min 29 s, 1.4 GB
+     - passed
    * - ``btn_core_unload``, die 140 um square
      - 15,582
      - 0
@@ -462,98 +553,72 @@ the one the config sets.
      - 0
      - 33 min 8 s, 9.4 GB
      - passed
-
-The first run of ``btn_csr``, at 40 % with 1,140 pins on a 51 um die, was
-stopped after 50 minutes in pin access before global routing, and the first
-run of the LLR buffer failed in CTS on its two-column floorplan (both are
-described under floorplans). These were the first attempts of the two
-misses above. ``btn_stat`` failed in CTS on both floorplans, so it is a miss
-too. Its register files were packed along the die edges with gaps as wide as
-the halo, and CTS put clock buffers into the gaps. A third floorplan, with
-the macros stood in columns as for the ROB, is the next step. The first runs
-of ``btn_core_map`` and ``btn_core_read`` stopped in the flow's synthesis
-step, because the SDC referred to a clock port and a register that they do
-not have.
-
-``btn_rob`` placed its register files in columns, passed CTS and global
-routing, and was killed by the kernel for memory in detailed routing while
-the machine was shared. Its detailed routing had reached 9.9 GB at 40 % of
-the first iteration, so it must run alone, like ``btn_lbuf``. A second
-detailed route was not made, so the run has no figures.
-
-``btn_disp`` (TRX) failed in CTS in its first attempt (RSZ-0060, the
-buffer limit). Hold repair inserted 5,382 buffers on its 340 um die and
-left ``head_frame_r`` at -3.0 ps, on paths from its input ports.
+   * - ``btn_core_map``
+     - 4,850
+     - 0
+     - 43 %
+     - 338.2 / 85.5
+     - 937.3 / 28.7
+     - 0
+     - 8 min 46 s, 1.8 GB
+     - passed
+   * - ``btn_core_code``
+     - 1,113
+     - 0
+     - 42 %
+     - 1,323.8 / 45.8
+     - 1,677.0 / 27.4
+     - 0
+     - 4 min 48 s, 1.3 GB
+     - passed
+   * - ``btn_core_own``, die 340 um square
+     - 15,686 after synthesis
+     - 6
+     -
+     -
+     -
+     -
+     -
+     - not run with the ports that evert.tcl makes
 
 Every routed run with the hold margin met hold at BC, by at least 6.8 ps
-(``btn_core_unload``). The column and channel modules were laid out
-again after their slot entry and move decisions were registered.
+(``btn_core_unload``). The attempts that did not pass were these:
 
-Runs not made
--------------
+- ``btn_csr``: the first run, at 40 % with 1,140 pins on a 51 um die, was
+  stopped after 50 minutes in pin access before global routing. The second
+  routed with no DRC and missed hold at BC by 5.8 ps, before the hold margin
+  was set. It is a miss after two attempts.
+- ``btn_lbuf``: the first run, with the macros in two columns, stopped in
+  CTS at the hold buffer limit (RSZ-0060). The second, with four columns,
+  routed with no DRC and missed hold at BC by 10.0 ps, before the hold
+  margin was set. It is a miss after two attempts.
+- ``btn_stat``: both runs stopped in CTS with no legal site for a clock
+  buffer among the register files (DPL-0036), which the default macro
+  placer had lined along the die edges. It is a miss after two attempts.
+  The four macro columns that the config now gives it passed CTS and
+  global routing in the RX2 build. No TRX run has been made with them.
+- ``btn_rob``: the first part was killed by the kernel for memory in
+  detailed routing (10.8 GB) while the machine was shared. Detailed routing
+  was run again from its global route and passed at 14.2 GB.
+- ``btn_disp``: the first run, with a core that filled a 340 um die,
+  stopped in CTS at the hold buffer limit (RSZ-0060). Hold repair had
+  inserted 5,382 buffers and left ``head_frame_r`` at -3.0 ps, on paths
+  from its input ports.
+  The second, with the 140 um core at the centre, has no result yet.
+- ``btn_ctab_own``: the first run stopped in pin placement, because the
+  6,235 ports that ``evert.tcl`` makes did not fit the 2,248 pin slots of a
+  40 % die (PPL-0024). The config now gives it a 390 um die for the pins
+  with a 70 um core at its centre.
+- ``btn_core_stage``: the first run, with a core that filled the die,
+  stopped in CTS at the hold buffer limit after 11,778 buffers (RSZ-0060).
+  The run with the 200 um core at the centre has not been made.
+- ``btn_ing``, ``btn_ctab_mask``, ``btn_disp-rx2`` and ``btn_stat-rx2``
+  passed CTS and global routing and were stopped in detailed routing to
+  free memory for other runs. ``btn_ing`` had reached 15.4 GB.
 
-The runs below have not been made, because the machine time ran out. A run
-past about 20,000 cells, or one that may need more than 5 GB, needs the
-machine to itself, and those runs came last. The sizes come from the flow's
-synthesis (``make pnr-unit-<run>`` stopped after ``synth``).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Cells after synthesis
-     - Ports (bits)
-     - Note
-   * - ``btn_ing`` (TRX)
-     - 35,478
-     - 2,510
-     -
-   * - ``btn_disp`` (RX2)
-     - 13,320
-     - 5,838
-     - die 340 um square
-   * - ``btn_ing`` (RX2)
-     - 34,031
-     - 2,150
-     -
-   * - ``btn_lbuf`` (RX2)
-     - 8,066 and 20 ``fakeregfile_64x64``
-     - 2,755
-     - four macro columns. The TRX run peaked at 13.3 GB
-   * - ``btn_csr`` (RX2)
-     - 8,567
-     - 1,140
-     - die 90 um square. The TRX run peaked at 5.6 GB
-   * - ``btn_stat`` (RX2)
-     - 26,942 and 24 ``fakeregfile_64x64``
-     - 161
-     - needs the floorplan that ``btn_stat`` lacks
-   * - ``btn_rob`` (RX2)
-     - 32,242 and 12 ``fakeregfile_128x64``
-     - 947
-     - four macro columns
-   * - ``btn_ctab_bank``
-     - 11,760 and 6 ``fakeram7_64x256``
-     - 1,606
-     - three macro columns. A first run was still in detailed routing
-       (7.2 GB) when these figures were written
-   * - ``btn_core_stage``
-     - 19,708
-     - 8,559
-     - die 560 um square
-   * - ``btn_ctab_own``
-     - 85,300
-     - 4,013
-     - past 40,000 with its parts as black boxes, so it cannot be split
-       further as the RTL stands
-   * - ``btn_enc_own``, ``btn_core_own``
-     - 21,615, and 15,686 with 6 ``fakeram7_64x256``
-     - 2,242, 2,787
-     - stop in the first OpenROAD step (STA-0171), see above
-   * - ``btn_cnu_own``
-     - not synthesized
-     -
-     - set up like ``btn_core_own``
+Detailed routing of the larger units needs 7 to 15 GB with three threads,
+so those runs must take the machine one at a time. The runs marked not run
+have not been made for lack of machine time.
 
 Gate level
 ----------

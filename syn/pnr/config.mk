@@ -102,6 +102,13 @@ core.btn_enc_acc = 5 5 75 75
 die.btn_ing = 0 0 160 160
 core.btn_ing = 5 5 155 155
 
+# The code table's own logic has 6,235 ports once its parts are black boxes,
+# against 2,248 pin slots on a 40 % die. The die is sized for the pins, and
+# its 1,140 um2 of cells are kept in a 70 um core at the centre, as for the
+# dispatcher.
+die.btn_ctab_own = 0 0 390 390
+core.btn_ctab_own = 160 160 230 230
+
 # On a full core the load stage's flops spread along the die edges, and hold
 # repair in CTS stopped at its limit of 11,778 buffers (RSZ-0060). The cells
 # are placed in a 200 um core at the centre, and the die edge is left to the

@@ -136,7 +136,7 @@ customer's figures and are not adjusted to results.
 | Units at Z = 64 on their own (now with the parameters that each top gives them), RAMs on macros, ASAP7 slow corner, before placement: statistics, register block, encoder, governor, ingress, LLR buffer | 2.5 ns | worst slack 961.7 ps (statistics), 675.2 ps (registers), 396.7 ps (encoder), 1,138.5 ps (governor), 460.8 ps (ingress, TRX, 149,933 cells after one word register was removed; 158,445 before), 121.3 ps (LLR buffer, RX2, with the write addresses formed ahead of the port grant and the read addresses registered; -94.0 ps before the first change) | `make synth-units` |
 | Gate level: reset from X of the whole TRX top with two cores at Z = 4, hierarchical netlist from the flow (46 distinct modules below the top, 723,556 cells, 45 macros) in Icarus with the platform's cell models | every control output known when reset ends | TVALID, TREADY, PREADY, PSLVERR and the interrupt known on each of the 64 cycles after reset. Build 1 min 33 s at 7.0 GB, run 1 min 16 s | `make gl-reset` |
 | Gate level: one top-level test on the same netlist in Verilator, with the core, its repeated modules and the larger units as hierarchical blocks | `rates` passes | passed, with the same stimulus and figures as on the RTL (40 frames, ROB peak 25, LLR buffer peak 16). Build 25 min from a clean folder at 3.5 GB at most, on a machine at a load of 20 to 28 (plan 48 s, the hierarchical blocks and the top 13 min 31 s, C++ 10 min 17 s), `rates` 27 s | `make gl-test` |
-| Layout unit by unit at Z = 16 from one config and SDC, ASAP7 WC and BC (see [doc/layout.rst](doc/layout.rst)) | every net routed, no DRC, no negative setup or hold slack | 15 of the 31 runs passed with every net routed, no DRC and no negative slack: `btn_gov`, `btn_ctab_commit`, `btn_enc_in`, `btn_enc_acc`, `btn_enc_par`, `btn_enc_out`, and of the core `btn_core_col`, `btn_core_code`, `btn_core_channel`, `btn_core_read`, `btn_core_lane`, `btn_cnu_check`, `btn_core_map`, `btn_core_turn` and `btn_core_unload` (figures in doc/layout.rst). The runs since the hold margin of 25 ps was set met BC hold by at least 6.8 ps (`btn_core_unload`). Misses after two attempts: `btn_csr` (BC hold -5.8 ps) and `btn_lbuf` (BC hold -10.0 ps), both routed with no DRC, and `btn_stat` (DPL-0036 in CTS on both floorplans). After one attempt: `btn_rob` was killed for memory in detailed routing (10.8 GB) and `btn_disp` (TRX) stopped in CTS at the hold buffer limit (RSZ-0060). `btn_core_own` stops in the flow's first OpenROAD step (STA-0171), and `btn_cnu_own`, built the same way, was not run. Not made: `btn_ing`, every RX2 run, `btn_ctab_bank` (its first run had not finished routing when this was written) and `btn_core_stage` | `make pnr` |
+| Layout unit by unit at Z = 16 from one config and SDC, ASAP7 WC and BC (see [doc/layout.rst](doc/layout.rst)) | every net routed, no DRC, no negative setup or hold slack | 19 of the 34 runs of `make pnr` passed with every net routed, no DRC and no negative slack: `btn_gov`, `btn_rob`, `btn_ctab_bank`, `btn_ctab_commit`, `btn_enc_in`, `btn_enc_acc`, `btn_enc_par`, `btn_enc_out` and `btn_enc_own`, and of the core `btn_core_col`, `btn_core_channel`, `btn_core_read`, `btn_core_lane`, `btn_cnu_check`, `btn_cnu_own`, `btn_core_turn`, `btn_core_unload`, `btn_core_map` and `btn_core_code` (figures in doc/layout.rst). Misses after two attempts: `btn_csr` (BC hold -5.8 ps) and `btn_lbuf` (BC hold -10.0 ps), both routed with no DRC before the hold margin was set, and `btn_stat` (DPL-0036 in CTS on both floorplans). `btn_ctab_own`: failed in pin placement, 6,235 ports on a 55 um die (PPL-0024), first attempt. `btn_disp`: no result yet from the second attempt. `btn_csr-rx2`: no result yet. `btn_core_stage`: first attempt failed in CTS at the hold buffer limit (RSZ-0060). Stopped in detailed routing to free memory, after CTS and global routing: `btn_ctab_mask`, `btn_disp-rx2`, `btn_ing` and `btn_stat-rx2`. Not run: `btn_ing-rx2`, `btn_lbuf-rx2`, `btn_rob-rx2` and `btn_core_own` | `make pnr` |
 
 ## Known issues
 
@@ -145,20 +145,17 @@ Features not built yet:
 - Layout of most units. The core and the rest of the top are far past
   40,000 cells at every size we build, so `make pnr` lays out the units of
   the top and the parts of the core one by one at Z = 16, from
-  `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`. The code table and the
-  encoder are past 40,000 cells too and are laid out as their parts.
-  15 of the 31 runs have passed. `btn_csr`, `btn_lbuf` and `btn_stat`
-  are misses after two attempts each, `btn_rob` and `btn_disp` failed their
-  first attempts, and `btn_ing`, every RX2 run, `btn_ctab_bank` and
-  `btn_core_stage` have no result. See
-  [doc/layout.rst](doc/layout.rst).
-- The core's own logic is 15,686 cells and 6 macros at Z = 16 with its
-  datapath and control modules as black boxes, but its run stops in the
-  flow's first OpenROAD step, which rejects the parameters that synthesis
-  writes on the black-box instances (STA-0171). `btn_cnu_own` is built the
-  same way and has not been run.
-  The code table's own logic is 85,300 cells even with its parts as black
-  boxes, so it needs restructuring before layout.
+  `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`. The code table, the
+  encoder and the check-node unit are past 40,000 cells too and are laid out
+  as their parts and their own logic. 19 of the 34 runs have passed.
+  `btn_csr`, `btn_lbuf` and `btn_stat` are misses after two attempts each,
+  and 12 runs have no result yet, most of them because a
+  detailed route of the larger units needs 7 to 15 GB and must take the
+  machine alone. See [doc/layout.rst](doc/layout.rst).
+- The runs of a unit's own logic turn its parts' pins into ports
+  (`syn/pnr/evert.tcl`), so a path between the own logic and a part is
+  timed in two halves, each against the SDC's port delays, and not as one
+  path.
 - The formal proofs cover each unit on its own. The encoder proof shows
   frame order and bank releases but not that every accepted frame leaves
   the encoder, which its simulation twin checks. The ingress proof relies on
