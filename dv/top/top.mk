@@ -248,19 +248,12 @@ toptb-rx2-stress-long:
 # Resets at chosen points, commits under load and against a first beat, errors
 # back to back, fixed egress and coded output patterns, and random mixes. The CI
 # list is kept to about a CPU minute, and the rest run in toptb-long.
-TOPTB_STRESS16_TESTS := stress_reset_mid stress_commit_meet stress_et_meet stress_commit_load
+TOPTB_STRESS16_TESTS := stress_reset_mid stress_commit_meet stress_et_meet stress_commit_load \
+  stress_reset_write
 TOPTB_STRESS_LONG16 := stress_err_mix stress_commit_load_long stress_egress_pat stress_duplex \
-  stress_mix_a stress_mix_b stress_mix_c stress_mix_long
-# Known failures:
-# stress_reset_write: a write without wait states whose access phase is held through
-#   reset takes effect after it, and PREADY is high in the first cycle after reset
-#   with PSEL low (a_ready_in_access of btn_csr).
-# stress_reset_pulse: a reset of one cycle while the LLR port streams fires
-#   a_load_beats of btn_disp. With assertions off every later frame is right.
-# stress_reset_pulse_egress: a reset of one cycle while an egress frame is part
-#   delivered fires a_hold_until_ready of btn_rob_out. With assertions off every
-#   later frame is right.
-TOPTB_STRESS16_FAIL ?= stress_reset_write stress_reset_pulse stress_reset_pulse_egress
+  stress_mix_a stress_mix_b stress_mix_c stress_mix_long stress_reset_pulse stress_reset_pulse_egress
+# Known failures
+TOPTB_STRESS16_FAIL ?=
 TOPTB_STRESS16 = $(filter-out $(TOPTB_STRESS16_FAIL),$(TOPTB_STRESS16_TESTS))
 TOPTB_STRESS_LONG = $(filter-out $(TOPTB_STRESS16_FAIL),$(TOPTB_STRESS_LONG16))
 
@@ -274,7 +267,7 @@ toptb-stress: toptb-bins
 	$(TOPTB_RUN) --run trx_z16 $(TOPTB_STRESS16)
 
 toptb-stress-known-fail: toptb-bins
-	-$(TOPTB_RUN) --run trx_z16 $(TOPTB_STRESS16_FAIL)
+	$(if $(TOPTB_STRESS16_FAIL),-$(TOPTB_RUN) --run trx_z16 $(TOPTB_STRESS16_FAIL))
 
 toptb-stress-long:
 	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z16)
