@@ -38,13 +38,16 @@ $(foreach z,$(CORE_ZS),$(eval $(call CORE_VECTORS,$(z))))
 
 # BUILDS
 # A failed build leaves no Vcore, so its runs still leave logs that count as failed.
+# Sources are named from the top of the tree, so that the file names in the
+# assertion messages, and with them the C++ of a mutant row, do not depend on
+# the copy of the tree.
 define CORE_MODEL
 $(CORE_BUILD)/z$(1)_s$(2)/build.stamp: $(CORE_DEPS) $(CORE_BUILD)/z$(1)_s$(2)/flags
 	@mkdir -p $$(@D)
 	@rm -f $$(@D)/Vcore
 	@echo "verilator Z=$(1) SLOTS=$(2)"
-	@-$(VERILATOR) $(CORE_VFLAGS) $(call core_cov,$(1)) -GZ=$(1) -GSLOTS=$(2) -Mdir $$(@D) -o Vcore \
-		-F $(CORE_RTL_F) $(CORE_DV)/btn_core_tb.sv > $$(@D)/build.log 2>&1 \
+	@-cd $(CORE_ROOT) && $(VERILATOR) $(CORE_VFLAGS) $(call core_cov,$(1)) -GZ=$(1) -GSLOTS=$(2) \
+		-Mdir $$(@D) -o Vcore -F rtl/btn_core.f dv/core/btn_core_tb.sv > $$(@D)/build.log 2>&1 \
 		|| tail -n 40 $$(@D)/build.log
 	@touch $$@
 endef

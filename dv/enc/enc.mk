@@ -53,13 +53,17 @@ $(ENC_DUPLEX_VEC): $(ENC_DV)/gen_vectors.py $(wildcard $(ENC_ROOT)/dv/model/btn_
 
 # BUILDS
 # A failed build leaves no Venc, so its runs still leave logs that count as failed.
+# Sources are named from the top of the tree, so that the file names in the
+# assertion messages, and with them the C++ of a mutant row, do not depend on
+# the copy of the tree.
+enc_local = $(patsubst $(ENC_ROOT)/%,%,$(1))
 define ENC_MODEL
 $(ENC_BUILD)/z$(1)/build.stamp: $(ENC_DEPS) $(ENC_BUILD)/z$(1)/flags
 	@mkdir -p $$(@D)
 	@rm -f $$(@D)/Venc
 	@echo "verilator encoder Z=$(1)"
-	@-$(VERILATOR) $(ENC_VFLAGS) $(call enc_cov,$(1)) -GZ=$(1) -Mdir $$(@D) -o Venc \
-		$(ENC_RTL) $(ENC_SVA) $(ENC_DV)/btn_enc_tb.sv > $$(@D)/build.log 2>&1 \
+	@-cd $(ENC_ROOT) && $(VERILATOR) $(ENC_VFLAGS) $(call enc_cov,$(1)) -GZ=$(1) -Mdir $$(@D) -o Venc \
+		$(call enc_local,$(ENC_DEPS)) > $$(@D)/build.log 2>&1 \
 		|| tail -n 40 $$(@D)/build.log
 	@touch $$@
 endef
@@ -70,7 +74,7 @@ $(ENC_DUPLEX_DIR)/build.stamp: $(ENC_DUPLEX_DEPS)
 	@rm -f $(@D)/Vduplex
 	@echo "verilator TRX duplex Z=16"
 	@-cd $(ENC_ROOT) && $(VERILATOR) $(ENC_VFLAGS:btn_enc_tb=btn_trx_duplex_tb) -GZ=16 -Mdir $(@D) \
-		-o Vduplex -F rtl/btn_trx.f $(ENC_DV)/btn_trx_duplex_tb.sv > $(@D)/build.log 2>&1 \
+		-o Vduplex -F rtl/btn_trx.f dv/enc/btn_trx_duplex_tb.sv > $(@D)/build.log 2>&1 \
 		|| tail -n 40 $(@D)/build.log
 	@touch $@
 

@@ -106,6 +106,11 @@ $(TOPTB_OUT)/%/flags: FORCE
 	mkdir -p $(@D)
 	echo '$(toptb_cov)' | cmp -s - $@ || echo '$(toptb_cov)' > $@
 
+# Sources are named from the top of the tree, because the assertion messages in
+# the C++ carry their file names. A mutant row, built in its own copy of the
+# tree, then finds the baseline's objects in the compiler cache.
+toptb_local = $(patsubst $(TOPTB_ROOT)/%,%,$(1))
+
 # The old binary goes first, so a failed build never leaves a stale one to run
 $(TOPTB_OUT)/%/obj/btn_top_tb: $(TOPTB_SOURCES) $(TOPTB_VLT) $(TOPTB_COV_SOURCES) $(TOPTB_COV_VLT) \
   $(TOPTB_OUT)/%/flags
@@ -113,8 +118,8 @@ $(TOPTB_OUT)/%/obj/btn_top_tb: $(TOPTB_SOURCES) $(TOPTB_VLT) $(TOPTB_COV_SOURCES
 	mkdir -p $(TOPTB_OUT)/$*
 	cd $(TOPTB_ROOT) && $(VERILATOR) $(TOPTB_FLAGS) -GZ=$(toptb_z) \
 	  -GNUM_CORES=$(toptb_cores) $(if $(filter rx2,$(toptb_build)),-DTB_RX2) \
-	  -F rtl/btn_$(toptb_build).f dv/top/btn_tb_pkg.sv dv/top/btn_top_tb.sv $(TOPTB_SVA) \
-	  $(if $(filter trx,$(toptb_build)),$(TOPTB_ENC_SVA)) $(toptb_cov) \
+	  -F rtl/btn_$(toptb_build).f dv/top/btn_tb_pkg.sv dv/top/btn_top_tb.sv $(call toptb_local,$(TOPTB_SVA) \
+	  $(if $(filter trx,$(toptb_build)),$(TOPTB_ENC_SVA)) $(toptb_cov)) \
 	  --Mdir $(TOPTB_OUT)/$*/obj -o btn_top_tb > $(TOPTB_OUT)/$*/build.log 2>&1 || \
 	  (tail -40 $(TOPTB_OUT)/$*/build.log; exit 1)
 
