@@ -116,13 +116,28 @@ SUITE_FILES := dv/core/core.mk dv/enc/enc.mk dv/stat/stat.mk dv/top/top.mk dv/di
 # benches are built with coverage, and each run leaves its own data file. The
 # Z = 64 builds add no point that Z = 16 misses, so they stay plain.
 # COVERAGE= builds everything plain.
+# The mutant rows build the unit benches with the same coverage, so that each
+# baseline is the simulator that make test built and compiles from the cache.
 COVERAGE ?= 1
-CORE_COVERAGE := $(if $(COVERAGE),16)
-ENC_COVERAGE := $(if $(COVERAGE),16)
-STAT_COVERAGE := $(COVERAGE)
+export CORE_COVERAGE := $(if $(COVERAGE),16)
+export ENC_COVERAGE := $(if $(COVERAGE),16)
+export STAT_COVERAGE := $(COVERAGE)
 TOPTB_COVERAGE := $(if $(COVERAGE),trx_z16 rx2_z16)
 
+# The mutant rows read the vectors of the unit suites instead of making their
+# own, and the mutants target waits until they exist.
+export CORE_VEC := $(CORE_BUILD)/vec
+export ENC_VEC := $(ENC_BUILD)/vec
+
 include $(wildcard $(SUITE_FILES))
+mutants: $(if $(wildcard dv/core/core.mk),core-vectors) $(if $(wildcard dv/enc/enc.mk),enc-vectors)
+
+# A baseline built beside its unit build finds nothing in the cache, so the
+# mutants wait for the unit coverage builds too.
+mutants: $(foreach c,$(filter $(CORE_COVERAGE:%=z%_%),$(CORE_CONFIGS)),$(CORE_BUILD)/$(c)/build.stamp) \
+  $(foreach z,$(filter $(ENC_COVERAGE),$(ENC_ZS)),$(ENC_BUILD)/z$(z)/build.stamp) \
+  $(if $(STAT_COVERAGE),$(foreach b,trx rx2,$(STAT_OUT)/$(b)/obj/btn_stat_tb $(STAT_OUT)/$(b)/obj/btn_csr_tb))
+
 MISSING_SUITES := $(filter-out $(wildcard $(SUITE_FILES)),$(SUITE_FILES))
 TEST_SUITES := $(if $(wildcard dv/top/top.mk),toptb-test) \
   $(if $(wildcard dv/enc/enc.mk),enc-test) $(if $(wildcard dv/core/core.mk),core-test) \

@@ -2,6 +2,7 @@ CORE_DV := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 CORE_ROOT := $(abspath $(CORE_DV)/../..)
 
 CORE_BUILD ?= $(CORE_ROOT)/build/coretb
+CORE_VEC ?= $(CORE_BUILD)/vec
 CORE_ZS ?= 16 64
 CORE_SLOTS ?= 4 2
 CORE_SETS ?= rates match limit corner special reset random clamp turn queue
@@ -21,17 +22,19 @@ CORE_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 CORE_RUN_FLAGS := +seed=$(CORE_SEED) +verilator+rand+reset+2 +verilator+seed+$(CORE_SEED)
 
 # The builds at each Z listed in CORE_COVERAGE carry coverage, and each of
-# their runs writes its set's .dat beside its log
+# their runs writes its set's .dat beside its log. They leave the C++ files
+# ungrouped, as the mutant rows do, so that a mutant baseline of the same
+# configuration compiles from the cache.
 CORE_COVERAGE ?=
-core_cov = $(if $(filter $(1),$(CORE_COVERAGE)),--coverage-line --coverage-user)
+core_cov = $(if $(filter $(1),$(CORE_COVERAGE)),--coverage-line --coverage-user --output-groups 0)
 
 CORE_CONFIGS := $(foreach z,$(CORE_ZS),$(foreach s,$(CORE_SLOTS),z$(z)_s$(s)))
 CORE_LOGS := $(foreach c,$(CORE_CONFIGS),$(foreach t,$(CORE_SETS),$(CORE_BUILD)/$(c)/$(t).log))
 
 # VECTORS
 define CORE_VECTORS
-$(CORE_BUILD)/vec/seed$(CORE_SEED)/z$(1)/stamp: $(CORE_DV)/gen_vectors.py $(wildcard $(CORE_ROOT)/dv/model/btn_model/*.py)
-	$(PYTHON) $(CORE_DV)/gen_vectors.py --z $(1) --seed $(CORE_SEED) --out $(CORE_BUILD)/vec/seed$(CORE_SEED)/z$(1)
+$(CORE_VEC)/seed$(CORE_SEED)/z$(1)/stamp: $(CORE_DV)/gen_vectors.py $(wildcard $(CORE_ROOT)/dv/model/btn_model/*.py)
+	$(PYTHON) $(CORE_DV)/gen_vectors.py --z $(1) --seed $(CORE_SEED) --out $(CORE_VEC)/seed$(CORE_SEED)/z$(1)
 	touch $$@
 endef
 $(foreach z,$(CORE_ZS),$(eval $(call CORE_VECTORS,$(z))))
@@ -61,10 +64,10 @@ $(CORE_BUILD)/%/flags: core-flags-force
 
 # RUNS
 define CORE_RUN
-$(CORE_BUILD)/z$(1)_s$(2)/$(3).log: $(CORE_BUILD)/z$(1)_s$(2)/build.stamp $(CORE_BUILD)/vec/seed$(CORE_SEED)/z$(1)/stamp
+$(CORE_BUILD)/z$(1)_s$(2)/$(3).log: $(CORE_BUILD)/z$(1)_s$(2)/build.stamp $(CORE_VEC)/seed$(CORE_SEED)/z$(1)/stamp
 	@rm -f $$(@D)/$(3).dat
 	@if [ -x $$(@D)/Vcore ]; then \
-		$$(@D)/Vcore +vectors=$(CORE_BUILD)/vec/seed$(CORE_SEED)/z$(1)/$(3).vec $(CORE_RUN_FLAGS) \
+		$$(@D)/Vcore +vectors=$(CORE_VEC)/seed$(CORE_SEED)/z$(1)/$(3).vec $(CORE_RUN_FLAGS) \
 			+verilator+coverage+file+$$(@D)/$(3).dat > $$@ 2>&1; \
 		echo "exit $$$$?" >> $$@; \
 	else \
@@ -76,7 +79,7 @@ $(foreach z,$(CORE_ZS),$(foreach s,$(CORE_SLOTS),$(foreach t,$(CORE_SETS),\
 
 .PHONY: core-vectors core-build core-test core-flags-force $(CORE_LOGS)
 
-core-vectors: $(foreach z,$(CORE_ZS),$(CORE_BUILD)/vec/seed$(CORE_SEED)/z$(z)/stamp)
+core-vectors: $(foreach z,$(CORE_ZS),$(CORE_VEC)/seed$(CORE_SEED)/z$(z)/stamp)
 
 core-build: $(foreach c,$(CORE_CONFIGS),$(CORE_BUILD)/$(c)/build.stamp)
 	@for c in $(CORE_CONFIGS); do test -x $(CORE_BUILD)/$$c/Vcore || { echo "no model for $$c"; exit 1; }; done

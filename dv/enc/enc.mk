@@ -2,6 +2,7 @@ ENC_DV := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 ENC_ROOT := $(abspath $(ENC_DV)/../..)
 
 ENC_BUILD ?= $(ENC_ROOT)/build/enctb
+ENC_VEC ?= $(ENC_BUILD)/vec
 ENC_ZS ?= 16 64
 ENC_SETS ?= rates match errors reset stall full paced
 ENC_SEED ?= 1
@@ -25,24 +26,26 @@ ENC_RUN_FLAGS := +seed=$(ENC_SEED) +verilator+rand+reset+2 +verilator+seed+$(ENC
 # The builds at each Z listed in ENC_COVERAGE carry coverage, and each of
 # their runs writes its set's .dat beside its log. The duplex build stays
 # plain, because it is a second TRX build at Z = 16 and the top-level runs
-# already cover that design.
+# already cover that design. The coverage builds leave the C++ files
+# ungrouped, as the mutant rows do, so that a mutant baseline at the same Z
+# compiles from the cache.
 ENC_COVERAGE ?=
-enc_cov = $(if $(filter $(1),$(ENC_COVERAGE)),--coverage-line --coverage-user)
+enc_cov = $(if $(filter $(1),$(ENC_COVERAGE)),--coverage-line --coverage-user --output-groups 0)
 ENC_LOGS := $(foreach z,$(ENC_ZS),$(foreach t,$(ENC_SETS),$(ENC_BUILD)/z$(z)/$(t).log))
 
 # The duplex run puts the whole TRX build at rate 3/4 with both directions
 # at full load on one bank.
 ENC_DUPLEX_FRAMES ?= 300
 ENC_DUPLEX_DIR := $(ENC_BUILD)/duplex_z16
-ENC_DUPLEX_VEC := $(ENC_BUILD)/vec/seed$(ENC_SEED)/duplex_z16/duplex.vec
+ENC_DUPLEX_VEC := $(ENC_VEC)/seed$(ENC_SEED)/duplex_z16/duplex.vec
 ENC_DUPLEX_LOG := $(ENC_DUPLEX_DIR)/duplex.log
 ENC_DUPLEX_DEPS := $(ENC_ROOT)/rtl/btn_trx.f $(wildcard $(ENC_ROOT)/rtl/*.sv $(ENC_ROOT)/rtl/macros/*.sv) \
 	$(ENC_DV)/btn_trx_duplex_tb.sv
 
 # VECTORS
 define ENC_VECTORS
-$(ENC_BUILD)/vec/seed$(ENC_SEED)/z$(1)/stamp: $(ENC_DV)/gen_vectors.py $(wildcard $(ENC_ROOT)/dv/model/btn_model/*.py)
-	$(PYTHON) $(ENC_DV)/gen_vectors.py --z $(1) --seed $(ENC_SEED) --out $(ENC_BUILD)/vec/seed$(ENC_SEED)/z$(1)
+$(ENC_VEC)/seed$(ENC_SEED)/z$(1)/stamp: $(ENC_DV)/gen_vectors.py $(wildcard $(ENC_ROOT)/dv/model/btn_model/*.py)
+	$(PYTHON) $(ENC_DV)/gen_vectors.py --z $(1) --seed $(ENC_SEED) --out $(ENC_VEC)/seed$(ENC_SEED)/z$(1)
 	touch $$@
 endef
 $(foreach z,$(ENC_ZS),$(eval $(call ENC_VECTORS,$(z))))
@@ -85,10 +88,10 @@ $(ENC_BUILD)/%/flags: enc-flags-force
 
 # RUNS
 define ENC_RUN
-$(ENC_BUILD)/z$(1)/$(2).log: $(ENC_BUILD)/z$(1)/build.stamp $(ENC_BUILD)/vec/seed$(ENC_SEED)/z$(1)/stamp
+$(ENC_BUILD)/z$(1)/$(2).log: $(ENC_BUILD)/z$(1)/build.stamp $(ENC_VEC)/seed$(ENC_SEED)/z$(1)/stamp
 	@rm -f $$(@D)/$(2).dat
 	@if [ -x $$(@D)/Venc ]; then \
-		$$(@D)/Venc +vectors=$(ENC_BUILD)/vec/seed$(ENC_SEED)/z$(1)/$(2).vec $(ENC_RUN_FLAGS) \
+		$$(@D)/Venc +vectors=$(ENC_VEC)/seed$(ENC_SEED)/z$(1)/$(2).vec $(ENC_RUN_FLAGS) \
 			+verilator+coverage+file+$$(@D)/$(2).dat > $$@ 2>&1; \
 		echo "exit $$$$?" >> $$@; \
 	else \
@@ -107,7 +110,7 @@ $(ENC_DUPLEX_LOG): $(ENC_DUPLEX_DIR)/build.stamp $(ENC_DUPLEX_VEC)
 
 .PHONY: enc-vectors enc-build enc-test enc-flags-force $(ENC_LOGS) $(ENC_DUPLEX_LOG)
 
-enc-vectors: $(foreach z,$(ENC_ZS),$(ENC_BUILD)/vec/seed$(ENC_SEED)/z$(z)/stamp)
+enc-vectors: $(foreach z,$(ENC_ZS),$(ENC_VEC)/seed$(ENC_SEED)/z$(z)/stamp)
 
 enc-build: $(foreach z,$(ENC_ZS),$(ENC_BUILD)/z$(z)/build.stamp)
 	@for z in $(ENC_ZS); do test -x $(ENC_BUILD)/z$$z/Venc || { echo "no model for Z=$$z"; exit 1; }; done

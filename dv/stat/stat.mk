@@ -25,7 +25,9 @@ STAT_COVERAGE ?=
 # bind target that is missing, and would read the other bench's binary in obj/.
 STAT_COV_SOURCES := dv/coverage/btn_cov_file.sv dv/coverage/btn_cov_stat_bind.sv \
   dv/coverage/btn_cov_csr_bind.sv
-stat_cov = $(if $(STAT_COVERAGE),--coverage-line --coverage-user dv/coverage/btn_cov_file.sv \
+# The coverage builds leave the C++ files ungrouped, as the mutant rows do, so
+# that a mutant baseline compiles from the cache.
+stat_cov = $(if $(STAT_COVERAGE),--coverage-line --coverage-user --output-groups 0 dv/coverage/btn_cov_file.sv \
   dv/coverage/btn_cov_$(1)_bind.sv)
 
 .PHONY: stat-test stat-flags-force
