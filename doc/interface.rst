@@ -761,7 +761,9 @@ o_out_tvalid, o_cw_tvalid and o_pready are low. In the first cycle after reset
 the block accepts an APB access, an LLR beat and an encoder beat. An APB
 transfer whose setup phase falls in the last reset cycle completes in the
 first cycle after reset with the register's usual wait states (none outside
-the code-table and STAT registers). Reset restores the reset values of every
+the code-table and STAT registers). A transfer whose access phase is under
+way when reset is asserted is dropped and has no effect. Reset may last a
+single cycle. Reset restores the reset values of every
 register, including the governor, dispatch and window settings, and ends the
 current statistics interval without a snapshot (every count reads 0). Code-table RAM contents are
 undefined after reset and are never read before they are written.

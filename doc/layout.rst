@@ -82,12 +82,15 @@ A run with macros uses a 2 um macro halo.
      - At 40 % its 1,140 pins took 1,140 of 2,168 pin slots, and pin access
        before global routing had not finished after 50 minutes.
    * - ``btn_stat``
-     - die 150 x 200 um, macros in four columns (``syn/pnr/macros.tcl``),
+     - die 110 x 200 um, macros in four columns (``syn/pnr/macros.tcl``),
        one bank to a column
      - The default macro placer lined its 24 ``fakeregfile_64x64`` along
        the die edges with gaps as wide as the halo, and CTS found no legal
        site for its clock buffers there (DPL-0036), at 40 % and again at
-       30 % with a placement density of 0.45.
+       30 % with a placement density of 0.45. In the columns the gaps are
+       2 um and the halo covers them. The columns set the height, and at
+       150 um wide global placement left the channels at 17 and 21 %
+       density, against 32 and 34 % at 110 um.
    * - ``btn_rob``
      - die 160 um square, macros in four columns (``syn/pnr/macros.tcl``)
      - The default macro placer packed the register files of ``btn_stat``
@@ -97,11 +100,16 @@ A run with macros uses a 2 um macro halo.
    * - ``btn_core_unload``, ``btn_core_col``, ``btn_core_read``,
        ``btn_core_lane``, ``btn_enc_in``, ``btn_enc_acc``, ``btn_ing``,
        ``btn_core_own``
-     - die 140, 90, 80, 60, 100, 80, 160 and 340 um square
+     - die 140, 90, 80, 60, 100, 80, 160 and 340 um square. The ingress
+       cells sit in a 120 um core at the centre of its die
      - Their 1,628, 1,412, 1,293, 907, 1,555, 1,049, 2,510 (TRX) and 5,351
        pins would take more than 40 % of the edge slots (about ten a micron
        of edge) of a 40 % die, up to 85 % for the column. The register block
-       routed at 31 %, and its pin access did not finish at 53 %.
+       routed at 31 %, and its pin access did not finish at 53 %. On a full
+       150 um core the ingress cells filled only three quarters of it. In
+       the 120 um core global placement reached 39 % at a congestion
+       estimate of 0.74. 672 of the ingress pins are ``i_code_cfg`` bits
+       that drive no cell after synthesis.
    * - ``btn_core_stage``
      - die 560 um square for its 8,559 pins, core a 200 um square at its
        centre
@@ -617,7 +625,13 @@ Every routed run with the hold margin met hold at BC, by at least 6.8 ps
   free memory for other runs. ``btn_ing`` had reached 15.4 GB.
 
 Detailed routing of the larger units needs 7 to 15 GB with three threads,
-so those runs must take the machine one at a time. The runs marked not run
+so those runs must take the machine one at a time. The router's memory grows
+with its threads, because every thread routes its own window with its own
+grid. On ``btn_core_map`` it routed to the same wire length, vias and
+violations after every iteration on one thread as on three, at a peak of
+1.21 GB instead of 1.64 GB and in 15 instead of 11 minutes. Detailed routing
+therefore runs on ``PNR_ROUTE_JOBS`` threads (1 by default) and every other
+step on three. The runs marked not run
 have not been made for lack of machine time.
 
 Gate level

@@ -422,6 +422,83 @@ rotation that one lane applies to one of its nine columns is caught only
 where a code places that step. At Z = 64, where ``lane_cover`` does not run,
 the codes reach 1,614 of the 2,048 lane rotations.
 
+Stress cases
+------------
+
+The stress cases aim at the points where two events meet: a reset, commit or
+setting change against a first beat, errors back to back, fixed ready
+patterns at the outputs, and the two RX2 streams at unequal rates. They sit
+in ``dv/top/tests_trx_stress.py`` and ``dv/top/tests_rx2.py``, and the runner
+loads them with the other tests. Expected frames and counts come from the
+model as in every other test. ``make toptb-test`` runs the short ones at
+Z = 16 and ``make toptb-long`` the rest, the RX2 ones also at Z = 4.
+
+=========================  ====  ==============================================
+Case                       CI    Stimulus and checks
+=========================  ====  ==============================================
+stress_reset_mid           yes   Reset after 1, 2 and 4 LLR beats, during an
+                                 encoder frame, a part-sent egress or coded
+                                 frame, a landing commit and a COMMIT access,
+                                 and twice one cycle apart. A first beat on
+                                 each input right after reset, then reset
+                                 values.
+stress_reset_write         yes   A CTRL write whose access phase is held
+                                 through reset has no effect, and PREADY stays
+                                 low while PSEL is low.
+stress_reset_pulse         no    A reset of one cycle while the LLR port
+                                 streams, mid-frame and between frames.
+stress_reset_pulse_egress  no    A reset of one cycle after the first beat of a
+                                 two-beat egress frame, TREADY toggling.
+stress_commit_meet         yes   COMMIT from 3 cycles before to 2 after a first
+                                 beat, on both inputs.
+stress_et_meet             yes   CTRL.ET_EN from 2 cycles before to 1 after a
+                                 first beat.
+stress_commit_load         yes   A commit at every third TLAST with every rate
+                                 and entry over both banks, then bank 1
+                                 rewritten under full load.
+stress_err_mix             no    Length and header errors back to back with
+                                 good frames on both inputs.
+stress_egress_pat          no    Fixed ready patterns at the egress and coded
+                                 output, long holds and single-cycle stalls.
+stress_duplex              no    Decoder and encoder together with errors, an
+                                 abort of both streams and snapshots.
+stress_mix_a/b/c/long      no    Random steps on their own seeds.
+rx2_commit_port            yes   A commit waits for its own port's frame
+                                 boundary, never the other port's.
+rx2_commit_slot            no    The same while the first beat waits for a
+                                 buffer slot that the other stream holds.
+rx2_len_one                yes   Length and TKEEP errors on one port only.
+rx2_rsv_fill               yes   LBUF_OCC split exactly as the reserves allow,
+                                 a paused frame keeping its reserve and an idle
+                                 port giving it away.
+rx2_et_split               yes   CTRL.ET_EN taken per frame at its header.
+rx2_abort_split            yes   ING_ABORT of one stream only.
+rx2_alt_one_beat           yes   One-beat frames of both streams become ready
+                                 behind a held egress, and leave in turn.
+rx2_egress_hold            no    The same with one- and two-beat frames mixed.
+rx2_skew, rx2_hol          no    Streams at unequal rates and lengths, one
+                                 stream's egress held while the other flows.
+rx2_wrr_skew(_long)        no    Weighted round robin shares with half the
+                                 cores parked.
+rx2_commit_load            no    One stream commits every second frame while
+                                 the other floods.
+rx2_stat_split             no    Statistics per stream.
+rx2_reset_odd              no    Resets at odd points on each stream.
+rx2_mix_a/b/c/long         no    Random mixes on their own seeds.
+=========================  ====  ==============================================
+
+These cases found three faults of the RTL, which are fixed. An APB access
+phase held through reset completed after reset and wrote its register, so
+``btn_csr`` now takes only a setup phase in reset. Behind a held egress a
+one-beat frame read into the empty output let the next frame of the same
+stream follow at once, before a frame of the other stream was ready, so
+``btn_rob`` now counts its read register as part of the egress path. A
+reset of one cycle fired ``a_load_beats`` of ``btn_disp`` and
+``a_hold_until_ready`` of ``btn_rob_out``, whose check flags kept a value of
+the reset cycle, so those flags are now cleared in reset. The csr proof then
+showed that a code-table access set up in the last reset cycle raised its
+request one cycle late, and that is fixed too.
+
 Cover points
 ------------
 

@@ -156,13 +156,13 @@ Features not built yet:
   (`syn/pnr/evert.tcl`), so a path between the own logic and a part is
   timed in two halves, each against the SDC's port delays, and not as one
   path.
-- The formal proofs cover each unit on its own. The encoder proof shows
-  frame order and bank releases but not that every accepted frame leaves
-  the encoder, which its simulation twin checks. The ingress proof relies on
-  the abort look-ahead and the MCS entry range checks of the register block,
-  which no proof covers. The register block proof leaves the code-table
-  acknowledge free, so the wait states of a code-table access are not
-  proven.
+- The formal proofs cover each unit on its own, and each rule that one
+  proof assumes of another unit is proven in that unit's proof. The encoder
+  drain proof holds while the input is idle, so it does not bound how long
+  a frame waits while later frames keep arriving. The MCS entry range rule
+  is proven of the shadow maps, and no proof states that the active map
+  changes only at a landing. The two-cycle acknowledge of the code table is
+  read from its RTL, not proven. See [doc/formal.rst](doc/formal.rst).
 - A STAT_SNAP write and an ING_ABORT write cannot share an APB access cycle
   or follow one cycle apart, so `stat_snap_edge` places the snapshot two
   cycles before and after an abort. Its aborted encoder frames carry no stall
