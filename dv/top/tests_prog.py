@@ -1,0 +1,524 @@
+import numpy as np
+
+from gen_top import (COMMIT, COMMIT_STS, CORE_PARK, CORE_STS, CT_WSEL, GOV_LIM, GOV_STS, GOV_THR,
+                     IRQ_STATUS, MCS_ACTIVE, MCS_SHADOW, NO_BLOCK, STAT_SNAP, code_addr, codes,
+                     ct_addr, mcs_word, stat_addr)
+
+STAT_FRAMES = 0
+STAT_PARITY_FAIL = 1
+STAT_GOV_CUT = 3
+STAT_ITER_1 = 5
+
+
+# SETUP
+
+def streams(tb):
+    return [0, 1] if tb.build == "rx2" else [0]
+
+
+def commit_streams(tb, wait=True):
+    tb.write(COMMIT, sum(1 << s for s in streams(tb)))
+    for s in streams(tb):
+        tb.active[s] = list(tb.shadow[s])
+        for e in range(16):
+            word = tb.shadow[s][e]
+            if word & 1 and (word >> 1 & 1) == tb.open_bank:
+                tb.open_bank = None
+    if wait:
+        tb.poll(COMMIT_STS, 0, 3)
+
+
+def governor_off(tb):
+    for s in range(2):
+        tb.write(GOV_THR[s], 0)
+
+
+def order_words(code):
+    lo = sum(code.order[i] << 4 * i for i in range(min(8, code.rows)))
+    hi = sum(code.order[8 + i] << 4 * i for i in range(code.rows - 8))
+    return lo, hi
+
+
+def read_code(tb, n, code):
+    tb.read(code_addr(n), code.rows | code.offset << 4 | 1 << 31)
+    lo, hi = order_words(code)
+    tb.read(code_addr(n, 4), lo, (1 << 4 * min(8, code.rows)) - 1)
+    if code.rows > 8:
+        tb.read(code_addr(n, 8), hi, (1 << 4 * (code.rows - 8)) - 1)
+    for r in range(code.rows):
+        for c in range(40):
+            h = int(code.shifts[r, c])
+            tb.read(ct_addr(n, r, c), h if h >= 0 else NO_BLOCK)
+
+
+def awgn_frames(tb, count, entries, ebn0=(3.0, 5.0)):
+    for p in range(tb.ports):
+        for _ in range(count):
+            tb.frame(p, int(tb.rng.choice(entries)), "awgn", float(tb.rng.uniform(*ebn0)))
+
+
+# CODE TABLE WRITES AND READBACK
+
+def t_prog_ct_errs(tb):
+    """Refused code-table writes change nothing, and the row block count follows every write.
+
+    Code 0 is then decoded, so a refused write that reached the table shows
+    in the data as well as in the readback.
+    """
+    governor_off(tb)
+    z = tb.z
+    code = codes.load_code("a", "34", z)
+    tb.open(0)
+    tb.load(0, 0, code)
+
+    tb.note("refused CODE writes keep the code")
+    for word in (11, 3, 0, code.rows | 1 << 6, code.rows | 1 << 30, code.rows | 1 << 8):
+        tb.write(code_addr(0), word, err=1)
+    tb.cmd(f"WS {code_addr(0):x} {code.rows | code.offset << 4:x} 1 1")
+    lo, hi = order_words(code)
+    tb.write(code_addr(0, 8), hi | 10 << 4, err=1)
+    tb.write(code_addr(0, 8), hi | 1 << 8, err=1)
+    tb.write(code_addr(0, 4), (lo & ~0xF) | 12, err=1)
+    tb.cmd(f"WS {code_addr(0, 4):x} 0 e 1")
+
+    tb.note("refused CT_DATA writes keep the block")
+    used = [(r, c) for r in range(code.rows) for c in range(40) if code.shifts[r, c] >= 0]
+    for r, c in used[:6]:
+        tb.write(ct_addr(0, r, c), 0x80 | int(code.shifts[r, c]), err=1)
+        tb.write(ct_addr(0, r, c), 0xFF, err=1)
+        tb.write(ct_addr(0, r, c), z, err=1)
+        tb.cmd(f"WS {ct_addr(0, r, c):x} {(int(code.shifts[r, c]) + 1) % z:x} 1 1")
+    for r in (10, 11, 15):
+        tb.write(ct_addr(0, r, 0), 1, err=1)
+        tb.read(ct_addr(0, r, 0), 0, 0, err=1)
+    for c in (40, 41, 63):
+        tb.write(ct_addr(0, 0, c), 1, err=1)
+    read_code(tb, 0, code)
+
+    tb.note("order of a code with nine rows, layer 9 ignored")
+    tb.write(code_addr(2, 8), 0, err=1)
+    tb.write(code_addr(2), 9)
+    tb.write(code_addr(2, 8), 8 | 0xF << 4)
+    tb.read(code_addr(2, 8), 8, 0xF)
+    tb.write(code_addr(2, 8), 9, err=1)
+    tb.read(code_addr(2, 8), 8, 0xF)
+    tb.write(code_addr(2, 4), 0x76543210)
+    tb.read(code_addr(2, 4), 0x76543210)
+
+    tb.note("a VALID bit in a ROWS write is ignored and the write clears the code")
+    tb.write(code_addr(1), 4 | 2 << 4 | 1 << 31)
+    tb.read(code_addr(1), 4 | 2 << 4 | 1 << 31)
+    tb.read(code_addr(1, 4), 0x3210, 0xFFFF)
+
+    tb.note("row block counts: rewrites, absent blocks and a ROWS rewrite")
+    for c in range(32):
+        tb.write(ct_addr(1, 0, c), c % z)
+    tb.write(ct_addr(1, 0, 32), 1, err=1)
+    tb.write(ct_addr(1, 0, 36), 1, err=1)
+    tb.write(ct_addr(1, 0, 5), 7 % z)
+    tb.write(ct_addr(1, 0, 5), 7 % z)
+    tb.write(ct_addr(1, 0, 33), 1, err=1)
+    tb.write(ct_addr(1, 0, 5), NO_BLOCK)
+    tb.write(ct_addr(1, 0, 5), NO_BLOCK)
+    tb.write(ct_addr(1, 0, 34), NO_BLOCK)
+    tb.write(ct_addr(1, 0, 36), 3)
+    tb.write(ct_addr(1, 0, 33), 1, err=1)
+    tb.read(ct_addr(1, 0, 5), NO_BLOCK)
+    tb.read(ct_addr(1, 0, 36), 3)
+    tb.read(ct_addr(1, 0, 33), NO_BLOCK)
+    for c in range(31):
+        tb.write(ct_addr(1, 1, c), (c + 1) % z)
+    for _ in range(3):
+        tb.write(ct_addr(1, 1, 0), 1 % z)
+        tb.write(ct_addr(1, 1, 35), NO_BLOCK)
+    tb.write(ct_addr(1, 1, 36), 2)
+    tb.write(ct_addr(1, 1, 37), 2, err=1)
+    tb.write(ct_addr(1, 1, 31), 2, err=1)
+    tb.write(ct_addr(1, 2, 36), 2, err=1)
+    tb.write(ct_addr(1, 3, 39), 2)
+    tb.write(ct_addr(1, 2, 39), 2, err=1)
+    tb.write(code_addr(1), 4 | 1 << 4)
+    for c in (0, 5, 31, 36):
+        tb.read(ct_addr(1, 0, c), NO_BLOCK)
+    for c in range(32):
+        tb.write(ct_addr(1, 0, c), (c + 3) % z)
+    tb.write(ct_addr(1, 0, 35), 1, err=1)
+    for c in range(32):
+        tb.read(ct_addr(1, 0, c), (c + 3) % z)
+
+    tb.note("CT_WSEL 3 keeps the open bank")
+    tb.write(CT_WSEL, 3, err=1)
+    tb.read(CT_WSEL, 0)
+    tb.write(CT_WSEL, 0)
+    tb.read(CT_WSEL, 0)
+    read_code(tb, 0, code)
+    tb.close()
+
+    tb.note("frames of the code after the refused writes")
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0)
+        tb.entry(s, 1, 0, 0, shorten=8 * z, punct=True)
+    commit_streams(tb)
+    tb.set_ctrl(True)
+    tb.backpressure(80, 0, 0)
+    for p in range(tb.ports):
+        tb.hold(p)
+    awgn_frames(tb, 12, [0, 1], (2.5, 4.0))
+    for p in range(tb.ports):
+        tb.release(p)
+    tb.end()
+
+
+def t_prog_wsel_switch(tb):
+    """CT_WSEL of the other bank while one is open moves the open bank, and codes stay per bank."""
+    z = tb.z
+    code = codes.load_code("a", "910", z)
+    tb.open(0)
+    tb.load(0, 0, code)
+    tb.open(1)
+    tb.read(CT_WSEL, 1)
+    tb.read(COMMIT_STS, 1 << 5, 0x30)
+    tb.read(code_addr(0), 0)
+    tb.read(ct_addr(0, 0, 0), 0, 0, err=1)
+    other = codes.load_code("b", "78", z)
+    tb.load(1, 0, other)
+    tb.open(0)
+    tb.read(COMMIT_STS, 1 << 4, 0x30)
+    read_code(tb, 0, code)
+    tb.close()
+    tb.read(COMMIT_STS, 0, 0x30)
+    tb.open(1)
+    read_code(tb, 0, other)
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0)
+        tb.entry(s, 1, 1, 0)
+    commit_streams(tb)
+    tb.set_ctrl(True)
+    for p in range(tb.ports):
+        tb.hold(p)
+    awgn_frames(tb, 10, [0, 1], (3.0, 5.0))
+    for p in range(tb.ports):
+        tb.release(p)
+    tb.end()
+
+
+# COMMITS
+
+def t_prog_commit_pend(tb):
+    """Accesses while a commit waits for the end of a paused frame.
+
+    The shadow map names the open bank, so the COMMIT write closes it at once.
+    A second COMMIT write and a zero write leave one landing, and the bank the
+    pending map names cannot be opened.
+    """
+    governor_off(tb)
+    z = tb.z
+    tb.open(0)
+    tb.load(0, 0, codes.load_code("a", "910", z))
+    tb.load(0, 1, codes.load_code("a", "45", z))
+    tb.close()
+    for s in range(2):
+        tb.entry(s, 0, 0, 0)
+        tb.entry(s, 1, 0, 1, shorten=16, punct=True)
+    tb.write(COMMIT, 3)
+    tb.active = [list(tb.shadow[0]), list(tb.shadow[1])]
+    tb.poll(COMMIT_STS, 0, 3)
+    tb.set_ctrl(True)
+    tb.write(IRQ_STATUS, 0xFF)
+
+    tb.note("an invalid entry naming the open bank leaves it open")
+    tb.open(1)
+    tb.load(1, 2, codes.load_code("b", "78", z))
+    for s in range(2):
+        tb.write(MCS_SHADOW + 64 * s + 4 * 5, 0x2)
+        tb.shadow[s][5] = 0x2
+    tb.write(COMMIT, 3)
+    tb.active = [list(tb.shadow[0]), list(tb.shadow[1])]
+    tb.poll(COMMIT_STS, 0, 3)
+    tb.read(CT_WSEL, 1)
+    tb.read(COMMIT_STS, 1 << 5 | 1 << 8, 0x3333)
+    tb.write(IRQ_STATUS, 0x30)
+
+    port = 0
+    stream = tb.port_stream(port)
+    other = 1 - stream
+    tb.note(f"stream {stream} pauses in a frame, then both streams commit in one write")
+    tb.entry(stream, 0, 1, 2, max_iter=6)
+    tb.entry(other, 3, 0, 1)
+    tb.hold(port)
+    tb.frame(port, 0, "awgn", 4.0, pause=(2, 900))
+    tb.release(port)
+    tb.idle(30)
+    tb.write(COMMIT, 3)
+    tb.open_bank = None
+    tb.active[other] = list(tb.shadow[other])
+    tb.read(CT_WSEL, 2)
+    tb.read(COMMIT_STS, 1 << stream | 3 << 8 | 1 << 12, 0x3333)
+    tb.read(COMMIT, 1 << stream)
+    tb.read(IRQ_STATUS, 1 << (4 + other), 0x30)
+    tb.read(MCS_ACTIVE + 64 * other + 12, mcs_word(0, 1))
+    tb.read(MCS_ACTIVE + 64 * stream, mcs_word(0, 0))
+
+    tb.note("accesses while the commit is pending")
+    tb.write(COMMIT, 1 << stream)
+    tb.write(COMMIT, 0)
+    tb.read(COMMIT_STS, 1 << stream, 0x3)
+    tb.write(MCS_SHADOW + 64 * stream + 4, mcs_word(1, 2), err=1)
+    tb.write(MCS_SHADOW + 64 * stream + 8, 0, err=1)
+    tb.read(MCS_SHADOW + 64 * stream + 4, tb.shadow[stream][1])
+    tb.write(MCS_SHADOW + 64 * other + 8, mcs_word(0, 0))
+    tb.shadow[other][2] = mcs_word(0, 0)
+    tb.write(CT_WSEL, 1, err=1)
+    tb.write(CT_WSEL, 0, err=1)
+    tb.read(CT_WSEL, 2)
+    tb.write(ct_addr(2, 0, 0), 1, err=1)
+    tb.write(code_addr(2), 4, err=1)
+    tb.read(IRQ_STATUS, 0, 1 << (4 + stream))
+
+    tb.note("the paused frame ends and the commit lands once")
+    tb.wait_sent(port)
+    tb.active[stream] = list(tb.shadow[stream])
+    tb.poll(COMMIT_STS, 0, 1 << stream, 400)
+    tb.read(IRQ_STATUS, 1 << (4 + stream), 1 << (4 + stream))
+    tb.read(MCS_ACTIVE + 64 * stream, mcs_word(1, 2, max_iter=6))
+    tb.write(IRQ_STATUS, 0x30)
+    tb.hold(port)
+    for _ in range(6):
+        tb.frame(port, int(tb.rng.integers(0, 2)), "awgn", 3.5)
+    tb.release(port)
+    tb.wait_sent(port)
+    tb.idle(100)
+    tb.read(IRQ_STATUS, 0, 0x30)
+    tb.read(COMMIT, 0)
+    tb.end()
+    tb.poll(COMMIT_STS, 0x3 << 8, 0x3333, 2000)
+
+
+def t_prog_code_swap(tb, rounds=4, frames=40):
+    """Code 3 of the idle bank is rewritten and read back while frames of code 3 of the other
+    bank decode, then the entries switch to it."""
+    governor_off(tb)
+    z = tb.z
+    tb.open(0)
+    tb.load(0, 3, codes.load_code("a", "34", z))
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 3)
+        tb.entry(s, 1, 0, 3, shorten=8 * z, punct=True, max_iter=5)
+    commit_streams(tb)
+    tb.set_ctrl(False)
+    tb.backpressure(85, 0, 0)
+    bank = 0
+    picks = [("b", "45"), ("a", "910"), ("b", "34"), ("a", "78")]
+    for k in range(rounds):
+        for p in range(tb.ports):
+            tb.hold(p)
+            for i in range(frames):
+                kind = "random" if i % 5 == 0 else "awgn"
+                tb.frame(p, int(tb.rng.integers(0, 2)), kind, float(tb.rng.uniform(2.5, 4.5)),
+                         gap=int(tb.rng.integers(20, 70)))
+            tb.release(p)
+        idle = 1 - bank
+        tb.poll(COMMIT_STS, 0, 1 << (8 + idle) | 1 << (12 + idle), 20000)
+        family, rate = picks[k % len(picks)]
+        new = codes.load_code(family, rate, z)
+        tb.note(f"round {k}: code 3 of bank {idle} rewritten as {family} {rate} under traffic")
+        tb.open(idle)
+        tb.load(idle, 3, new, shuffle=True)
+        read_code(tb, 3, new)
+        tb.close()
+        for s in streams(tb):
+            tb.entry(s, 0, idle, 3)
+            tb.entry(s, 1, idle, 3, shorten=8 * int(tb.rng.integers(0, 2 * z + 1)),
+                     punct=bool(tb.rng.integers(0, 2)), max_iter=int(tb.rng.integers(2, 9)))
+        for p in range(tb.ports):
+            tb.wait_sent(p)
+        commit_streams(tb)
+        bank = idle
+    for p in range(tb.ports):
+        tb.hold(p)
+    awgn_frames(tb, 6, [0, 1])
+    for p in range(tb.ports):
+        tb.release(p)
+    tb.end(60000)
+
+
+# PARKING
+
+def t_prog_park_one(tb, frames=260):
+    """Every core but one is parked in turn under load, then all are unparked."""
+    governor_off(tb)
+    z = tb.z
+    tb.open(0)
+    tb.load(0, 0, codes.load_code("a", "910", z))
+    tb.load(0, 1, codes.load_code("a", "34", z))
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0)
+        tb.entry(s, 1, 0, 1, max_iter=4)
+        tb.entry(s, 2, 0, 1, shorten=16 * z, punct=True)
+    commit_streams(tb)
+    tb.set_ctrl(True)
+    tb.backpressure(90, 0, 0)
+    every = (1 << tb.cores) - 1
+    for p in range(tb.ports):
+        tb.hold(p)
+        for i in range(frames):
+            kind = "random" if i % 17 == 0 else "awgn"
+            tb.frame(p, int(tb.rng.integers(0, 3)), kind, float(tb.rng.uniform(3.0, 5.0)))
+        tb.release(p)
+    keeps = [int(c) for c in tb.rng.permutation(tb.cores)[:4]]
+    for keep in keeps:
+        mask = every & ~(1 << keep)
+        tb.note(f"every core but core {keep} parked")
+        tb.idle(int(tb.rng.integers(10, 60)))
+        tb.write(CORE_PARK, mask)
+        tb.cmd(f"PARKCHK 3 {mask:x}")
+        tb.poll(CORE_STS, mask, 0xFF, 6000)
+        tb.cmd(f"CORES 60 {1 << keep}")
+        tb.cmd(f"PARKCHK 2 {mask:x}")
+    tb.note("park bits cleared and set again before the cores drain")
+    mask = every & ~(1 << keeps[0])
+    tb.write(CORE_PARK, 0)
+    tb.idle(int(tb.rng.integers(5, 30)))
+    tb.write(CORE_PARK, mask)
+    tb.cmd(f"PARKCHK 4 {mask:x}")
+    tb.poll(CORE_STS, mask, 0xFF, 6000)
+    tb.cmd(f"CORES 60 {1 << keeps[0]}")
+    tb.note("unparked under load")
+    tb.write(CORE_PARK, 0)
+    tb.cmd("PARKCHK 2 0")
+    tb.poll(CORE_STS, 0, 0xFF, 200)
+    tb.end(100000)
+    tb.read(CORE_STS, 0)
+
+
+# GOVERNOR
+
+def pinned_counts(results, cap):
+    """Counters of frames decoded under a fixed cap, from their results under MAX_ITER 8."""
+    counts = np.zeros(13, np.int64)
+    for r in results:
+        iterations = min(r.iterations, cap)
+        cut = r.iterations > cap
+        counts[STAT_FRAMES] += 1
+        counts[STAT_PARITY_FAIL] += int(cut or not r.parity_ok)
+        counts[STAT_GOV_CUT] += int(cut)
+        counts[STAT_ITER_1 + iterations - 1] += 1
+    return counts
+
+
+def t_prog_gov_pin(tb, frames=24):
+    """Step 0 with threshold 1 and hysteresis 2 is never left once entered, so its limit holds.
+
+    The egress status of every frame then shows the cap max(2, L_0), and the
+    statistics of each batch must equal the model's counts under that cap.
+    GOV_LIM is rewritten between batches and once under load, and clearing
+    the threshold returns the limit to 8.
+    """
+    z = tb.z
+    tb.open(0)
+    tb.load(0, 0, codes.load_code("a", "34", z))
+    tb.close()
+    for s in streams(tb):
+        tb.entry(s, 0, 0, 0)
+    commit_streams(tb)
+    tb.set_ctrl(True)
+    tb.history = True
+    tb.backpressure(100, 0, 0)
+    own = streams(tb)
+    limits = {0: 3, 1: 5}
+
+    def lim_word(limit):
+        return limit | 8 << 4 | 8 << 8 | 8 << 12 | 2 << 16
+
+    def sts(values):
+        return sum(values[s] << 8 * s for s in own), sum(0xF << 8 * s for s in own)
+
+    for s in own:
+        tb.write(GOV_LIM[s], lim_word(limits[s]))
+        tb.write(GOV_THR[s], 1)
+    tb.note("random frames at full load enter step 0")
+    for p in range(tb.ports):
+        tb.hold(p)
+        for _ in range(60):
+            tb.frame(p, 0, "random")
+    for p in range(tb.ports):
+        tb.release(p)
+    value, mask = sts(limits)
+    tb.poll(GOV_STS, value, mask, 20000)
+    tb.end(100000)
+    tb.read(GOV_STS, value, mask)
+
+    def batch(caps, label):
+        tb.note(f"batch at caps {caps} ({label})")
+        tb.write(STAT_SNAP, 1)
+        results = {s: [] for s in own}
+        for p in range(tb.ports):
+            tb.hold(p)
+            for i in range(frames):
+                kind = "random" if i % 4 == 1 else "awgn"
+                results[tb.port_stream(p)].append(
+                    tb.frame(p, 0, kind, float(tb.rng.uniform(3.0, 5.5))))
+        for p in range(tb.ports):
+            tb.release(p)
+        tb.end(100000)
+        tb.write(STAT_SNAP, 1)
+        for s in own:
+            counts = pinned_counts(results[s], caps[s])
+            for k in range(13):
+                if k == 2 or k == 4:
+                    continue
+                tb.read(stat_addr(s, 0, k), int(counts[k]))
+
+    batch({s: max(2, limits[s]) for s in own}, "pinned")
+
+    tb.note("GOV_LIM rewritten while idle, the step stays entered")
+    limits = {0: 0, 1: 6}
+    for s in own:
+        tb.write(GOV_LIM[s], lim_word(limits[s]))
+    value, mask = sts(limits)
+    tb.read(GOV_STS, value, mask)
+    batch({s: max(2, limits[s]) for s in own}, "limits 0 and 6")
+
+    tb.note("GOV_LIM rewritten under load")
+    for p in range(tb.ports):
+        tb.hold(p)
+        for _ in range(30):
+            tb.frame(p, 0, "random")
+    for p in range(tb.ports):
+        tb.release(p)
+    tb.idle(400)
+    limits = {0: 4, 1: 3}
+    for s in own:
+        tb.write(GOV_LIM[s], lim_word(limits[s]))
+    value, mask = sts(limits)
+    tb.read(GOV_STS, value, mask)
+    tb.end(100000)
+    batch({s: max(2, limits[s]) for s in own}, "limits 4 and 3")
+
+    tb.note("threshold cleared under load, the limit returns to 8")
+    for p in range(tb.ports):
+        tb.hold(p)
+        for _ in range(20):
+            tb.frame(p, 0, "random")
+    for p in range(tb.ports):
+        tb.release(p)
+    tb.idle(300)
+    for s in own:
+        tb.write(GOV_THR[s], 0)
+    value, mask = sts({0: 8, 1: 8})
+    tb.read(GOV_STS, value, mask)
+    tb.end(100000)
+    batch({s: 8 for s in own}, "no step")
+
+
+TESTS = {
+    "prog_ct_errs": t_prog_ct_errs,
+    "prog_wsel_switch": t_prog_wsel_switch,
+    "prog_commit_pend": t_prog_commit_pend,
+    "prog_code_swap": t_prog_code_swap,
+    "prog_park_one": t_prog_park_one,
+    "prog_gov_pin": t_prog_gov_pin,
+}
