@@ -346,7 +346,7 @@ def t_prog_code_swap(tb, rounds=4, frames=40):
 
 # PARKING
 
-def t_prog_park_one(tb, frames=260):
+def t_prog_park_one(tb, frames=400):
     """Every core but one is parked in turn under load, then all are unparked."""
     governor_off(tb)
     z = tb.z
