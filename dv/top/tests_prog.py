@@ -396,6 +396,14 @@ def t_prog_park_one(tb, frames=400):
 
 # GOVERNOR
 
+def drain(tb):
+    """Every frame queued so far has been sent and delivered."""
+    for p in range(tb.ports):
+        tb.wait_sent(p)
+    for s in streams(tb):
+        tb.wait_out(s, 100000)
+
+
 def pinned_counts(results, cap):
     """Counters of frames decoded under a fixed cap, from their results under MAX_ITER 8."""
     counts = np.zeros(13, np.int64)
@@ -448,7 +456,7 @@ def t_prog_gov_pin(tb, frames=24):
         tb.release(p)
     value, mask = sts(limits)
     tb.poll(GOV_STS, value, mask, 20000)
-    tb.end(100000)
+    drain(tb)
     tb.read(GOV_STS, value, mask)
 
     def batch(caps, label):
@@ -463,7 +471,7 @@ def t_prog_gov_pin(tb, frames=24):
                     tb.frame(p, 0, kind, float(tb.rng.uniform(3.0, 5.5))))
         for p in range(tb.ports):
             tb.release(p)
-        tb.end(100000)
+        drain(tb)
         tb.write(STAT_SNAP, 1)
         for s in own:
             counts = pinned_counts(results[s], caps[s])
@@ -479,6 +487,9 @@ def t_prog_gov_pin(tb, frames=24):
     for s in own:
         tb.write(GOV_LIM[s], lim_word(limits[s]))
     value, mask = sts(limits)
+    # The limit is applied in the cycle after the access cycle and shows in
+    # GOV_STS one cycle later, so a read with one idle cycle is the first to see it
+    tb.idle(1)
     tb.read(GOV_STS, value, mask)
     batch({s: max(2, limits[s]) for s in own}, "limits 0 and 6")
 
@@ -494,8 +505,9 @@ def t_prog_gov_pin(tb, frames=24):
     for s in own:
         tb.write(GOV_LIM[s], lim_word(limits[s]))
     value, mask = sts(limits)
+    tb.idle(1)
     tb.read(GOV_STS, value, mask)
-    tb.end(100000)
+    drain(tb)
     batch({s: max(2, limits[s]) for s in own}, "limits 4 and 3")
 
     tb.note("threshold cleared under load, the limit returns to 8")
@@ -509,9 +521,11 @@ def t_prog_gov_pin(tb, frames=24):
     for s in own:
         tb.write(GOV_THR[s], 0)
     value, mask = sts({0: 8, 1: 8})
+    tb.idle(1)
     tb.read(GOV_STS, value, mask)
-    tb.end(100000)
+    drain(tb)
     batch({s: 8 for s in own}, "no step")
+    tb.end()
 
 
 TESTS = {
