@@ -1,7 +1,7 @@
 import numpy as np
 
 from gen_top import (COMMIT, COMMIT_STS, CORE_PARK, CORE_STS, CT_WSEL, GOV_LIM, GOV_STS, GOV_THR,
-                     IRQ_STATUS, MCS_ACTIVE, MCS_SHADOW, NO_BLOCK, STAT_SNAP, code_addr, codes,
+                     HDR_DROP, IRQ_STATUS, MCS_ACTIVE, MCS_SHADOW, NO_BLOCK, STAT_SNAP, code_addr, codes,
                      ct_addr, mcs_word, stat_addr)
 
 STAT_FRAMES = 0
@@ -201,6 +201,68 @@ def t_prog_wsel_switch(tb):
     for p in range(tb.ports):
         tb.release(p)
     tb.end()
+
+
+def t_prog_cfg_bank(tb):
+    """A code counts as configured only in the bank its ROWS write went to.
+
+    Entries name codes that exist only in the other bank, and a code whose
+    only ROWS write was refused. Their frames are dropped for the header and
+    take no bank reference, also while such a frame is paused on the port.
+    """
+    governor_off(tb)
+    z = tb.z
+    tb.open(0)
+    tb.load(0, 4, codes.load_code("a", "910", z))
+    tb.close()
+    tb.open(1)
+    tb.load(1, 5, codes.load_code("b", "78", z))
+    tb.write(code_addr(6), 11, err=1)
+    tb.read(code_addr(6), 0)
+    tb.read(code_addr(4), 0)
+    tb.close()
+    every = streams(tb) + ([1] if tb.build == "trx" else [])
+    for s in every:
+        tb.entry(s, 0, 0, 4)
+        tb.entry(s, 1, 1, 4)
+        tb.entry(s, 2, 0, 5)
+        tb.entry(s, 3, 1, 5, shorten=16, punct=True)
+        tb.entry(s, 4, 1, 6)
+    tb.write(COMMIT, 3)
+    for s in range(2):
+        tb.active[s] = list(tb.shadow[s])
+    tb.poll(COMMIT_STS, 0, 3)
+    tb.set_ctrl(True)
+    drops = [0, 0]
+    for port in range(tb.ports):
+        own = tb.port_stream(port)
+        tb.note(f"port {port}: a paused frame of a code missing from its bank")
+        tb.hold(port)
+        tb.frame(port, 1, "random", pause=(1, 400))
+        tb.release(port)
+        tb.idle(80)
+        tb.read(COMMIT_STS, 0x3 << 8, 0x3333)
+        tb.wait_sent(port)
+        drops[own] += 1
+        tb.hold(port)
+        for entry in (0, 2, 3, 4, 1, 0, 3, 2):
+            tb.frame(port, entry, "awgn", 4.0)
+            drops[own] += int(entry in (1, 2, 4))
+        tb.release(port)
+        tb.wait_sent(port)
+        tb.wait_out(own)
+    if tb.build == "trx":
+        tb.note("the same entries on the encoder input")
+        tb.enc_hold()
+        for entry in (0, 1, 3, 2, 4, 0):
+            tb.enc_frame(entry)
+            drops[1] += int(entry in (1, 2, 4))
+        tb.enc_release()
+        tb.enc_end()
+    tb.end()
+    for s in range(2):
+        tb.read(HDR_DROP[s], drops[s])
+    tb.poll(COMMIT_STS, 0x3 << 8, 0x3333, 2000)
 
 
 # COMMITS
@@ -531,6 +593,7 @@ def t_prog_gov_pin(tb, frames=24):
 TESTS = {
     "prog_ct_errs": t_prog_ct_errs,
     "prog_wsel_switch": t_prog_wsel_switch,
+    "prog_cfg_bank": t_prog_cfg_bank,
     "prog_commit_pend": t_prog_commit_pend,
     "prog_code_swap": t_prog_code_swap,
     "prog_park_one": t_prog_park_one,
