@@ -406,6 +406,87 @@ def t_prog_code_swap(tb, rounds=4, frames=40):
     tb.end(60000)
 
 
+def t_prog_enc_reload(tb):
+    """TRX: a code rewritten with fewer rows and other blocks reaches the encoder's own copy.
+
+    Both streams then commit in one write while each input is paused in a
+    frame, and each commit lands at its own input's TLAST.
+    """
+    from top_tests import disjoint_code
+
+    governor_off(tb)
+    z = tb.z
+    old = codes.load_code("a", "34", z)
+    tb.open(0)
+    tb.load(0, 0, old)
+    tb.close()
+    tb.open(1)
+    tb.load(1, 1, codes.load_code("b", "910", z))
+    tb.close()
+    for s in range(2):
+        tb.entry(s, 0, 0, 0)
+        tb.entry(s, 1, 0, 0, shorten=8 * z, punct=True)
+    tb.write(COMMIT, 3)
+    tb.active = [list(tb.shadow[0]), list(tb.shadow[1])]
+    tb.poll(COMMIT_STS, 0, 3)
+    tb.set_ctrl(True)
+    tb.cmd("CWBP 80")
+    tb.backpressure(80, 0, 0)
+
+    def both(count):
+        tb.hold(0)
+        tb.enc_hold()
+        for _ in range(count):
+            entry = int(tb.rng.integers(0, 2))
+            tb.frame(0, entry, "awgn", float(tb.rng.uniform(3.0, 5.0)))
+            tb.enc_frame(entry)
+        tb.release(0)
+        tb.enc_release()
+        tb.wait_sent(0)
+        tb.wait_out(0)
+        tb.enc_wait_sent()
+        tb.cw_wait()
+
+    both(6)
+    tb.note("bank 0 left, code 0 rewritten with four rows")
+    for s in range(2):
+        tb.entry(s, 0, 1, 1)
+        tb.entry(s, 1, 1, 1, punct=True)
+    tb.write(COMMIT, 3)
+    tb.active = [list(tb.shadow[0]), list(tb.shadow[1])]
+    tb.poll(COMMIT_STS, 0, 3)
+    tb.poll(COMMIT_STS, 0x2 << 8, 0x3333, 2000)
+    new = disjoint_code(tb, old)
+    tb.open(0)
+    tb.load(0, 0, new, shuffle=True)
+    tb.close()
+    both(3)
+
+    tb.note("both streams commit in one write while each input is paused in a frame")
+    for s in range(2):
+        tb.entry(s, 0, 0, 0)
+        tb.entry(s, 1, 0, 0, shorten=16, punct=True, max_iter=5)
+    tb.hold(0)
+    tb.enc_hold()
+    tb.frame(0, 0, "awgn", 4.0, pause=(2, 300))
+    tb.enc_frame(0, pause=(1, 700))
+    tb.release(0)
+    tb.enc_release()
+    tb.idle(60)
+    tb.write(COMMIT, 3)
+    tb.read(COMMIT, 3)
+    tb.read(COMMIT_STS, 0x3 | 0x3 << 8 | 0x2 << 12, 0x3333)
+    tb.active = [list(tb.shadow[0]), list(tb.shadow[1])]
+    tb.wait_sent(0)
+    tb.poll(COMMIT, 2, 3, 300)
+    tb.enc_wait_sent()
+    tb.poll(COMMIT, 0, 3, 300)
+    both(8)
+    tb.enc_end()
+    tb.end()
+    tb.poll(COMMIT_STS, 0x1 << 8, 0x3333, 2000)
+
+
 # PARKING
 
 def t_prog_park_one(tb, frames=400):
@@ -596,6 +677,7 @@ TESTS = {
     "prog_cfg_bank": t_prog_cfg_bank,
     "prog_commit_pend": t_prog_commit_pend,
     "prog_code_swap": t_prog_code_swap,
+    "prog_enc_reload": t_prog_enc_reload,
     "prog_park_one": t_prog_park_one,
     "prog_gov_pin": t_prog_gov_pin,
 }
