@@ -143,6 +143,9 @@ def t_prog_ct_errs(tb):
     for c in range(32):
         tb.write(ct_addr(1, 0, c), (c + 3) % z)
     tb.write(ct_addr(1, 0, 35), 1, err=1)
+    tb.write(ct_addr(1, 0, 34), NO_BLOCK)
+    tb.write(ct_addr(1, 0, 38), NO_BLOCK)
+    tb.write(ct_addr(1, 0, 35), 1, err=1)
     for c in range(32):
         tb.read(ct_addr(1, 0, c), (c + 3) % z)
 
@@ -547,10 +550,11 @@ def drain(tb):
         tb.wait_out(s, 100000)
 
 
-def pinned_counts(results, cap):
-    """Counters of frames decoded under a fixed cap, from their results under MAX_ITER 8."""
+def pinned_counts(results, limit):
+    """Counters of frames decoded under a fixed limit, from (MAX_ITER, result) pairs."""
     counts = np.zeros(13, np.int64)
-    for r in results:
+    for max_iter, r in results:
+        cap = min(max_iter, max(2, limit))
         iterations = min(r.iterations, cap)
         cut = r.iterations > cap
         counts[STAT_FRAMES] += 1
@@ -572,8 +576,12 @@ def t_prog_gov_pin(tb, frames=24):
     tb.open(0)
     tb.load(0, 0, codes.load_code("a", "34", z))
     tb.close()
+    caps = {0: 8, 1: 3, 2: 2, 3: 1}
     for s in streams(tb):
         tb.entry(s, 0, 0, 0)
+        tb.entry(s, 1, 0, 0, max_iter=3)
+        tb.entry(s, 2, 0, 0, shorten=8 * z, punct=True, max_iter=2)
+        tb.entry(s, 3, 0, 0, shorten=16, max_iter=1)
     commit_streams(tb)
     tb.set_ctrl(True)
     tb.history = True
@@ -602,28 +610,29 @@ def t_prog_gov_pin(tb, frames=24):
     drain(tb)
     tb.read(GOV_STS, value, mask)
 
-    def batch(caps, label):
-        tb.note(f"batch at caps {caps} ({label})")
+    def batch(limits, label):
+        tb.note(f"batch at limits {limits} ({label})")
         tb.write(STAT_SNAP, 1)
-        results = {s: [] for s in own}
+        results = {(s, e): [] for s in own for e in caps}
         for p in range(tb.ports):
             tb.hold(p)
             for i in range(frames):
                 kind = "random" if i % 4 == 1 else "awgn"
-                results[tb.port_stream(p)].append(
-                    tb.frame(p, 0, kind, float(tb.rng.uniform(3.0, 5.5))))
+                entry = 0 if i % 2 else int(tb.rng.integers(1, 4))
+                result = tb.frame(p, entry, kind, float(tb.rng.uniform(3.0, 5.5)))
+                results[(tb.port_stream(p), entry)].append((caps[entry], result))
         for p in range(tb.ports):
             tb.release(p)
         drain(tb)
         tb.write(STAT_SNAP, 1)
-        for s in own:
-            counts = pinned_counts(results[s], caps[s])
+        for (s, e), frames_of in results.items():
+            counts = pinned_counts(frames_of, limits[s])
             for k in range(13):
                 if k == 2 or k == 4:
                     continue
-                tb.read(stat_addr(s, 0, k), int(counts[k]))
+                tb.read(stat_addr(s, e, k), int(counts[k]))
 
-    batch({s: max(2, limits[s]) for s in own}, "pinned")
+    batch(limits, "pinned")
 
     tb.note("GOV_LIM rewritten while idle, the step stays entered")
     limits = {0: 0, 1: 6}
@@ -634,7 +643,7 @@ def t_prog_gov_pin(tb, frames=24):
     # GOV_STS one cycle later, so a read with one idle cycle is the first to see it
     tb.idle(1)
     tb.read(GOV_STS, value, mask)
-    batch({s: max(2, limits[s]) for s in own}, "limits 0 and 6")
+    batch(limits, "limits 0 and 6")
 
     tb.note("GOV_LIM rewritten under load")
     for p in range(tb.ports):
@@ -651,7 +660,7 @@ def t_prog_gov_pin(tb, frames=24):
     tb.idle(1)
     tb.read(GOV_STS, value, mask)
     drain(tb)
-    batch({s: max(2, limits[s]) for s in own}, "limits 4 and 3")
+    batch(limits, "limits 4 and 3")
 
     tb.note("threshold cleared under load, the limit returns to 8")
     for p in range(tb.ports):
