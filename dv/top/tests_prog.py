@@ -1,7 +1,7 @@
 import numpy as np
 
 from gen_top import (COMMIT, COMMIT_STS, CORE_PARK, CORE_STS, CT_WSEL, GOV_LIM, GOV_STS, GOV_THR,
-                     HDR_DROP, IRQ_STATUS, MCS_ACTIVE, MCS_SHADOW, NO_BLOCK, STAT_SNAP, code_addr, codes,
+                     HDR_DROP, ING_ABORT, IRQ_STATUS, MCS_ACTIVE, MCS_SHADOW, NO_BLOCK, STAT_SNAP, code_addr, codes,
                      ct_addr, mcs_word, stat_addr)
 
 STAT_FRAMES = 0
@@ -490,6 +490,91 @@ def t_prog_enc_reload(tb):
     tb.poll(COMMIT_STS, 0x1 << 8, 0x3333, 2000)
 
 
+def t_prog_ref_leak(tb, chunks=6, frames=24):
+    """Both banks in use at once with every error kind, aborts and parks, then neither is held.
+
+    Entries of both banks are mixed frame by frame. Once every frame has
+    left, the maps are cleared, and both banks must read neither active nor
+    referenced and open for writing.
+    """
+    governor_off(tb)
+    z = tb.z
+    tb.open(0)
+    tb.load(0, 0, codes.load_code("a", "910", z))
+    tb.load(0, 1, codes.load_code("a", "45", z))
+    tb.close()
+    tb.open(1)
+    tb.load(1, 0, codes.load_code("b", "910", z))
+    tb.load(1, 2, codes.load_code("b", "78", z))
+    tb.close()
+    for s in range(2):
+        tb.entry(s, 0, 0, 0)
+        tb.entry(s, 1, 1, 0)
+        tb.entry(s, 2, 0, 1, shorten=8 * z, punct=True, max_iter=4)
+        tb.entry(s, 3, 1, 2, shorten=16 * z, max_iter=3)
+        tb.entry(s, 4, 1, 2, punct=True)
+    tb.write(COMMIT, 3)
+    tb.active = [list(tb.shadow[0]), list(tb.shadow[1])]
+    tb.poll(COMMIT_STS, 0, 3)
+    tb.set_ctrl(True)
+    tb.backpressure(70, 300, 60)
+    tb.cmd("CWBP 70")
+    kinds = [None] * 6 + ["early", "late", "keep_mid", "keep_last", "keep_extra"]
+    every = (1 << tb.cores) - 1
+    for k in range(chunks):
+        for p in range(tb.ports):
+            own = tb.port_stream(p)
+            tb.hold(p)
+            for _ in range(frames):
+                pick = tb.rng.random()
+                if pick < 0.1:
+                    tb.frame(p, 9, "random")
+                elif pick < 0.15:
+                    tb.frame(p, 0, "random", stream=1 - own)
+                else:
+                    error = kinds[int(tb.rng.integers(0, len(kinds)))]
+                    kind = "random" if tb.rng.random() < 0.15 else "awgn"
+                    tb.frame(p, int(tb.rng.integers(0, 5)), kind, float(tb.rng.uniform(2.5, 5.0)),
+                             error=error, gap=int(tb.rng.integers(0, 4)))
+            tb.frame(p, int(tb.rng.integers(0, 5)), "awgn", 4.0, error="abort")
+            tb.release(p)
+        if tb.build == "trx":
+            tb.enc_hold()
+            for _ in range(frames // 2):
+                pick = tb.rng.random()
+                if pick < 0.1:
+                    tb.enc_frame(9)
+                else:
+                    error = kinds[int(tb.rng.integers(0, len(kinds)))]
+                    tb.enc_frame(int(tb.rng.integers(0, 5)), error=error)
+            tb.enc_release()
+        tb.idle(int(tb.rng.integers(50, 200)))
+        mask = int(tb.rng.integers(0, every))
+        tb.write(CORE_PARK, mask)
+        for p in range(tb.ports):
+            tb.wait_sent(p)
+            tb.write(ING_ABORT, 1 << tb.port_stream(p))
+        tb.write(CORE_PARK, 0)
+        if tb.build == "trx":
+            tb.enc_wait_sent()
+    if tb.build == "trx":
+        tb.enc_end()
+    tb.end(100000)
+
+    tb.note("maps cleared, neither bank active or referenced")
+    for s in range(2):
+        for e in range(5):
+            tb.invalidate(s, e)
+    tb.write(COMMIT, 3)
+    tb.active = [list(tb.shadow[0]), list(tb.shadow[1])]
+    tb.poll(COMMIT_STS, 0, 0x3333, 2000)
+    tb.open(0)
+    tb.read(CT_WSEL, 0)
+    tb.open(1)
+    tb.read(CT_WSEL, 1)
+    tb.close()
+
+
 # PARKING
 
 def t_prog_park_one(tb, frames=400):
@@ -687,6 +772,7 @@ TESTS = {
     "prog_commit_pend": t_prog_commit_pend,
     "prog_code_swap": t_prog_code_swap,
     "prog_enc_reload": t_prog_enc_reload,
+    "prog_ref_leak": t_prog_ref_leak,
     "prog_park_one": t_prog_park_one,
     "prog_gov_pin": t_prog_gov_pin,
 }
