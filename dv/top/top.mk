@@ -279,12 +279,14 @@ toptb-stress-long:
 	$(TOPTB_RUN) --run trx_z16 $(TOPTB_STRESS_LONG)
 
 # RUN-TIME PROGRAMMING CASES
-# Code-table writes and readback, refused accesses, commits against a paused
-# frame, a code rewritten beside frames of the other bank, every core but one
-# parked, and governor limits pinned by a step that is never left
+# Code-table writes and readback, refused accesses, codes configured per bank,
+# commits against paused frames, a code rewritten beside frames of the other
+# bank, bank references after every error kind, every core but one parked,
+# and governor limits pinned by a step that is never left
 # (dv/top/tests_prog.py). They run outside CI.
-TOPTB_PROG16_TESTS := prog_ct_errs prog_wsel_switch prog_commit_pend prog_code_swap prog_park_one \
-  prog_gov_pin
+TOPTB_PROG16_TESTS := prog_ct_errs prog_wsel_switch prog_cfg_bank prog_commit_pend prog_code_swap \
+  prog_ref_leak prog_park_one prog_gov_pin
+TOPTB_PROG_TRX_ONLY := prog_enc_reload
 # Known failures, each with its reason
 TOPTB_PROG_TRX16_FAIL ?=
 TOPTB_PROG_RX216_FAIL ?=
@@ -297,7 +299,8 @@ toptb-known-fail: toptb-prog-known-fail
 toptb-prog:
 	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z16)
 	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,rx2_z16)
-	$(TOPTB_RUN) --run trx_z16 $(filter-out $(TOPTB_PROG_TRX16_FAIL),$(TOPTB_PROG16_TESTS)) \
+	$(TOPTB_RUN) --run trx_z16 $(filter-out $(TOPTB_PROG_TRX16_FAIL),$(TOPTB_PROG16_TESTS) \
+	  $(TOPTB_PROG_TRX_ONLY)) \
 	  --run rx2_z16 $(filter-out $(TOPTB_PROG_RX216_FAIL),$(TOPTB_PROG16_TESTS))
 
 toptb-prog-known-fail:
