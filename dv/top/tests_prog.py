@@ -575,6 +575,62 @@ def t_prog_ref_leak(tb, chunks=6, frames=24):
     tb.close()
 
 
+def t_prog_commit_both(tb, rounds=3):
+    """RX2: both streams commit in one write while both ports are paused in frames.
+
+    Each commit lands at its own port's TLAST, the ports ending in either
+    order, and the next frames of each port use the new map.
+    """
+    governor_off(tb)
+    z = tb.z
+    tb.open(0)
+    tb.load(0, 0, codes.load_code("a", "910", z))
+    tb.close()
+    tb.open(1)
+    tb.load(1, 0, codes.load_code("b", "78", z))
+    tb.close()
+    for s in range(2):
+        tb.entry(s, 0, 0, 0)
+        tb.entry(s, 1, 0, 0, shorten=64, punct=True)
+    commit_streams(tb)
+    tb.set_ctrl(True)
+    tb.backpressure(80, 0, 0)
+    bank = 0
+    for k in range(rounds):
+        pauses = (300, 700) if k % 2 == 0 else (700, 300)
+        first = 0 if pauses[0] < pauses[1] else 1
+        tb.note(f"round {k}: port {first} ends its paused frame first")
+        for s in range(2):
+            tb.wait_out(s)
+        tb.poll(COMMIT_STS, 0, 0x3000, 2000)
+        for p in range(2):
+            tb.hold(p)
+            tb.frame(p, int(tb.rng.integers(0, 2)), "awgn", 4.0, pause=(3, pauses[p]))
+            tb.release(p)
+        tb.idle(60)
+        bank = 1 - bank
+        for s in range(2):
+            tb.entry(s, 0, bank, 0)
+            tb.entry(s, 1, bank, 0, shorten=8 * int(tb.rng.integers(0, 2 * z + 1)), punct=True)
+        tb.write(COMMIT, 3)
+        tb.active = [list(tb.shadow[0]), list(tb.shadow[1])]
+        tb.read(COMMIT, 3)
+        tb.read(COMMIT_STS, 0x3 | 0x3 << 8 | 1 << (12 + 1 - bank), 0x3333)
+        tb.wait_sent(first)
+        tb.poll(COMMIT, 1 << (1 - first), 3, 300)
+        tb.wait_sent(1 - first)
+        tb.poll(COMMIT, 0, 3, 300)
+        for p in range(2):
+            tb.hold(p)
+            for _ in range(4):
+                tb.frame(p, int(tb.rng.integers(0, 2)), "awgn", 4.0)
+            tb.release(p)
+        for p in range(2):
+            tb.wait_sent(p)
+    tb.end()
+    tb.poll(COMMIT_STS, 1 << (8 + bank), 0x3333, 2000)
+
+
 # PARKING
 
 def t_prog_park_one(tb, frames=400):
@@ -773,6 +829,7 @@ TESTS = {
     "prog_code_swap": t_prog_code_swap,
     "prog_enc_reload": t_prog_enc_reload,
     "prog_ref_leak": t_prog_ref_leak,
+    "prog_commit_both": t_prog_commit_both,
     "prog_park_one": t_prog_park_one,
     "prog_gov_pin": t_prog_gov_pin,
 }

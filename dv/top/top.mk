@@ -287,6 +287,7 @@ toptb-stress-long:
 TOPTB_PROG16_TESTS := prog_ct_errs prog_wsel_switch prog_cfg_bank prog_commit_pend prog_code_swap \
   prog_ref_leak prog_park_one prog_gov_pin
 TOPTB_PROG_TRX_ONLY := prog_enc_reload
+TOPTB_PROG_RX2_ONLY := prog_commit_both
 # Known failures, each with its reason
 TOPTB_PROG_TRX16_FAIL ?=
 TOPTB_PROG_RX216_FAIL ?=
@@ -301,7 +302,8 @@ toptb-prog:
 	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,rx2_z16)
 	$(TOPTB_RUN) --run trx_z16 $(filter-out $(TOPTB_PROG_TRX16_FAIL),$(TOPTB_PROG16_TESTS) \
 	  $(TOPTB_PROG_TRX_ONLY)) \
-	  --run rx2_z16 $(filter-out $(TOPTB_PROG_RX216_FAIL),$(TOPTB_PROG16_TESTS))
+	  --run rx2_z16 $(filter-out $(TOPTB_PROG_RX216_FAIL),$(TOPTB_PROG16_TESTS) \
+	  $(TOPTB_PROG_RX2_ONLY))
 
 toptb-prog-known-fail:
 	$(if $(TOPTB_PROG_TRX16_FAIL)$(TOPTB_PROG_RX216_FAIL), \
