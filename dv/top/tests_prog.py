@@ -803,6 +803,14 @@ def t_prog_gov_pin(tb, frames=24):
     drain(tb)
     batch(limits, "limits 4 and 3")
 
+    tb.note("hysteresis 0 while idle leaves the step, and 2 does not enter it again")
+    for hyst in (0, 2):
+        for s in own:
+            tb.write(GOV_LIM[s], lim_word(limits[s]) & ~(0xF << 16) | hyst << 16)
+        value, mask = sts({0: 8, 1: 8})
+        tb.idle(1)
+        tb.read(GOV_STS, value, mask)
+
     tb.note("threshold cleared under load, the limit returns to 8")
     for p in range(tb.ports):
         tb.hold(p)

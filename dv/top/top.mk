@@ -288,7 +288,7 @@ TOPTB_PROG16_TESTS := prog_ct_errs prog_wsel_switch prog_cfg_bank prog_commit_pe
   prog_ref_leak prog_park_one prog_gov_pin
 TOPTB_PROG_TRX_ONLY := prog_enc_reload
 TOPTB_PROG_RX2_ONLY := prog_commit_both
-# Known failures, each with its reason
+# Known failures, each with its reason (none at present)
 TOPTB_PROG_TRX16_FAIL ?=
 TOPTB_PROG_RX216_FAIL ?=
 
