@@ -428,7 +428,8 @@ Stress cases
 The stress cases aim at the points where two events meet: a reset, commit or
 setting change against a first beat, errors back to back, fixed ready
 patterns at the outputs, and the two RX2 streams at unequal rates. They sit
-in ``dv/top/tests_trx_stress.py`` and ``dv/top/tests_rx2.py``, and the runner
+in ``dv/top/tests_trx_stress.py``, ``dv/top/tests_rx2.py`` and
+``dv/top/tests_prog.py``, and the runner
 loads them with the other tests. Expected frames and counts come from the
 model as in every other test. ``make toptb-test`` runs the short ones at
 Z = 16 and ``make toptb-long`` the rest, the RX2 ones also at Z = 4.
@@ -485,6 +486,32 @@ rx2_commit_load            no    One stream commits every second frame while
 rx2_stat_split             no    Statistics per stream.
 rx2_reset_odd              no    Resets at odd points on each stream.
 rx2_mix_a/b/c/long         no    Random mixes on their own seeds.
+prog_ct_errs               no    Every refused code-table write changes
+                                 nothing, read back cell by cell, then frames
+                                 decode with the same code.
+prog_wsel_switch           no    CT_WSEL moves the open bank, and codes stay
+                                 per bank.
+prog_cfg_bank              no    Entries that name a code not configured in
+                                 their bank drop their frames on HDR_DROP and
+                                 take no bank reference.
+prog_commit_pend           no    Commits on both streams in one write against
+                                 paused frames, and every write refused while
+                                 a commit is pending.
+prog_code_swap             no    A code of the idle bank rewritten in random
+                                 order while the same code of the other bank
+                                 decodes, then the entries switch to it.
+prog_enc_reload            no    A code rewritten from 10 to 4 rows, used by
+                                 the encoder and the decoder (TRX).
+prog_ref_leak              no    Both banks mixed with every error kind,
+                                 aborts, parking and stalls, then both banks
+                                 unreferenced.
+prog_commit_both           no    Both RX2 ports commit in one write, each at
+                                 its own TLAST.
+prog_park_one              no    Every core but one parked under load, on four
+                                 different cores.
+prog_gov_pin               no    A pinned governor step, with every STAT count
+                                 equal to the model under the capped
+                                 iteration limit.
 =========================  ====  ==============================================
 
 These cases found three faults of the RTL, which are fixed. An APB access
