@@ -277,3 +277,31 @@ toptb-stress-known-fail: toptb-bins
 toptb-stress-long:
 	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z16)
 	$(TOPTB_RUN) --run trx_z16 $(TOPTB_STRESS_LONG)
+
+# APB, RATE-MATCHING EDGE AND WINDOW CASES
+# Partial strobes, reserved bits, unaligned and unmapped addresses and random
+# register traffic, frames at the beat edges of every port under fixed coded
+# output patterns, refused and accepted WIN_CFG writes in the middle of a
+# window, and a commit cause that meets its W1C write (dv/top/tests_apb.py).
+# They run outside CI.
+TOPTB_APB16_TESTS := apb_strobe apb_address apb_random apb_reserved rate_edges stat_window_cfg \
+  irq_commit_meet
+# Known failures, each with its reason
+TOPTB_APB_TRX16_FAIL ?=
+TOPTB_APB_RX216_FAIL ?=
+
+.PHONY: toptb-apb toptb-apb-known-fail
+
+toptb-long: toptb-apb
+toptb-known-fail: toptb-apb-known-fail
+
+toptb-apb:
+	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z16)
+	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,rx2_z16)
+	$(TOPTB_RUN) --run trx_z16 $(filter-out $(TOPTB_APB_TRX16_FAIL),$(TOPTB_APB16_TESTS)) \
+	  --run rx2_z16 $(filter-out $(TOPTB_APB_RX216_FAIL),$(TOPTB_APB16_TESTS))
+
+toptb-apb-known-fail: toptb-bins
+	$(if $(TOPTB_APB_TRX16_FAIL)$(TOPTB_APB_RX216_FAIL),-$(TOPTB_RUN) \
+	  $(if $(TOPTB_APB_TRX16_FAIL),--run trx_z16 $(TOPTB_APB_TRX16_FAIL)) \
+	  $(if $(TOPTB_APB_RX216_FAIL),--run rx2_z16 $(TOPTB_APB_RX216_FAIL)))

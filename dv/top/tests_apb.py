@@ -1,0 +1,587 @@
+from gen_top import (COMMIT, COMMIT_STS, CT_WSEL, CTRL, DISP_WEIGHT, GOV_LIM, GOV_STS, GOV_THR,
+                     ID, ING_ABORT, IRQ_ENABLE, IRQ_STATUS, LEN_ERR, MCS_ACTIVE, MCS_SHADOW,
+                     NO_BLOCK, RSV_CORE, RSV_LBUF, RSV_ROB, STAT_SNAP, WIN_CFG, WIN_MEAN, code_addr,
+                     codes, ct_addr, mcs_word, stat_addr, stats)
+from tests_codec import (SLOTS, codec_setup, commit_both, disable_governor, drain, finish,
+                         model_statistics, rw_registers, stat_begin)
+from top_tests import CORE_PARK, id_value, load_rates, streams
+
+ROB_DEPTH = 72
+WIN_MEAN_LATENCY = 3
+
+
+# REGISTER RULES
+
+def field_limits(tb):
+    """Writable fields as (address, [(low bit, width, lowest, highest)]) with every other bit reserved."""
+    rsv_core = tb.cores * SLOTS // 2
+    return {
+        CTRL: [(0, 1, 0, 1)],
+        IRQ_ENABLE: [(0, 8, 0, 255)],
+        CORE_PARK: [(0, tb.cores, 0, (1 << tb.cores) - 1)],
+        GOV_THR[0]: [(8 * i, 5, 0, 16) for i in range(4)],
+        GOV_THR[1]: [(8 * i, 5, 0, 16) for i in range(4)],
+        GOV_LIM[0]: [(4 * i, 4, 0, 8) for i in range(4)] + [(16, 4, 0, 15)],
+        GOV_LIM[1]: [(4 * i, 4, 0, 8) for i in range(4)] + [(16, 4, 0, 15)],
+        DISP_WEIGHT: [(0, 4, 1, 15), (8, 4, 1, 15)],
+        RSV_LBUF: [(0, 5, 0, 8), (8, 5, 0, 8)],
+        RSV_CORE: [(0, 6, 0, rsv_core), (8, 6, 0, rsv_core)],
+        RSV_ROB: [(0, 7, 0, ROB_DEPTH // 2), (8, 7, 0, ROB_DEPTH // 2)],
+        WIN_CFG: [(0, 4, 0, 12), (8, 4, 0, 12)],
+    }
+
+
+def legal(fields, value):
+    used = 0
+    for low, width, lowest, highest in fields:
+        mask = (1 << width) - 1
+        used |= mask << low
+        if not lowest <= (value >> low & mask) <= highest:
+            return False
+    return value & ~used & 0xFFFFFFFF == 0
+
+
+def mcs_legal(tb, value):
+    if value >> 21:
+        return False
+    if not value & 1:
+        return True
+    shorten = value >> 10 & 0x7FF
+    max_iter = value >> 6 & 15
+    return shorten % 8 == 0 and shorten <= 16 * tb.z and 1 <= max_iter <= 8
+
+
+def random_word(tb, fields):
+    """A field-sized value, sometimes past a limit and sometimes with one reserved bit set."""
+    rng = tb.rng
+    value = 0
+    for low, width, lowest, highest in fields:
+        top = (1 << width) - 1
+        pick = int(rng.integers(lowest, highest + 1)) if rng.random() < 0.85 else \
+            int(rng.integers(0, top + 1))
+        value |= pick << low
+    if rng.random() < 0.1:
+        value |= 1 << int(rng.integers(0, 32))
+    return value
+
+
+def unmapped(tb):
+    """Addresses outside the map that need no bank open, and holes inside the arrays."""
+    return [0x0074, 0x0078, 0x00FC, 0x0100, 0x01FC, 0x0480, 0x04FC, 0x0580, 0x05FC, 0x0600,
+            0x0FFC, stat_addr(0, 0, 13), stat_addr(0, 7, 14), stat_addr(1, 15, 15), 0x1800,
+            0x2000, 0x7FFC]
+
+
+# APB TESTS
+
+def t_apb_strobe(tb):
+    """Partial strobes and reserved bits on every register class change no state."""
+    codec_setup(tb)
+    disable_governor(tb)
+    limits = field_limits(tb)
+
+    tb.note("partial strobes on the plain registers")
+    for addr, reset, value, _ in rw_registers(tb):
+        tb.write(addr, value)
+        for strb in range(15):
+            tb.cmd(f"WS {addr:x} {reset:x} {strb:x} 1")
+        tb.read(addr, value)
+        tb.write(addr, reset)
+        assert legal(limits[addr], value) and legal(limits[addr], reset)
+    tb.read(CTRL, 0)
+    tb.set_ctrl(True)
+    disable_governor(tb)
+
+    tb.note("W1C causes kept on a partial strobe or a reserved bit")
+    tb.read(IRQ_STATUS, 0x30, 0x30)
+    for strb in range(15):
+        tb.cmd(f"WS {IRQ_STATUS:x} ff {strb:x} 1")
+    tb.write(IRQ_STATUS, 0x1FF, err=1)
+    tb.write(IRQ_STATUS, 1 << 31 | 0x30, err=1)
+    tb.read(IRQ_STATUS, 0x30, 0x30)
+    tb.write(IRQ_ENABLE, 0x30)
+    tb.cmd("IRQ 1")
+    tb.write(IRQ_STATUS, 0x30)
+    tb.cmd("IRQ 0")
+    tb.read(IRQ_STATUS, 0)
+    tb.write(IRQ_ENABLE, 0)
+
+    tb.note("commit and bank select refused")
+    tb.entry(0, 5, 0, 1, shorten=16, max_iter=3)
+    before = tb.active[0][5]
+    for strb in (1, 3, 7, 0xE):
+        tb.cmd(f"WS {COMMIT:x} 1 {strb:x} 1")
+    tb.write(COMMIT, 1 | 1 << 4, err=1)
+    tb.idle(10)
+    tb.read(COMMIT_STS, 0, 3)
+    tb.read(COMMIT, 0)
+    tb.read(MCS_ACTIVE + 4 * 5, before)
+    tb.read(IRQ_STATUS, 0)
+    tb.commit(0)
+    tb.read(MCS_ACTIVE + 4 * 5, tb.shadow[0][5])
+    tb.write(IRQ_STATUS, 0xFF)
+    for strb in (1, 2, 4, 8, 0xE):
+        tb.cmd(f"WS {CT_WSEL:x} 1 {strb:x} 1")
+    tb.write(CT_WSEL, 1 | 1 << 8, err=1)
+    tb.read(CT_WSEL, 2)
+    tb.read(COMMIT_STS, 0, 3 << 4)
+
+    tb.note("code table writes refused")
+    tb.open(1)
+    tb.cmd(f"WS {code_addr(2):x} 4 7 1")
+    tb.read(code_addr(2), 0)
+    tb.write(code_addr(2), 4 | 1 << 6, err=1)
+    tb.read(code_addr(2), 0)
+    tb.write(code_addr(2), 4 | 2 << 4 | 1 << 31)
+    tb.read(code_addr(2), 4 | 2 << 4 | 1 << 31)
+    tb.read(code_addr(2, 4), 0x3210)
+    tb.cmd(f"WS {code_addr(2, 4):x} 0123 3 1")
+    tb.write(code_addr(2, 4), 0x0124, err=1)
+    tb.read(code_addr(2, 4), 0x3210)
+    tb.write(code_addr(2, 8), 1 << 8, err=1)
+    tb.read(code_addr(2, 8), 0)
+    tb.cmd(f"WS {ct_addr(2, 0, 0):x} 3 e 1")
+    tb.write(ct_addr(2, 0, 0), 3 | 1 << 7, err=1)
+    tb.read(ct_addr(2, 0, 0), NO_BLOCK)
+    tb.write(ct_addr(2, 0, 0), 3)
+    tb.read(ct_addr(2, 0, 0), 3)
+    tb.close()
+
+    tb.note("shadow entry refused")
+    word = tb.shadow[0][6]
+    tb.cmd(f"WS {MCS_SHADOW + 4 * 6:x} {mcs_word(0, 2, 8, True, 2):x} 1 1")
+    tb.write(MCS_SHADOW + 4 * 6, mcs_word(0, 2, 8, True, 2) | 1 << 21, err=1)
+    tb.read(MCS_SHADOW + 4 * 6, word)
+
+    tb.note("abort refused in the middle of a frame")
+    tb.hold(0)
+    tb.frame(0, 0, "awgn", 4.0, pause=(2, 400))
+    tb.release(0)
+    tb.idle(80)
+    tb.cmd(f"WS {ING_ABORT:x} 1 1 1")
+    tb.write(ING_ABORT, 1 | 1 << 2, err=1)
+    tb.write(ING_ABORT, 1 << 31 | 1, err=1)
+    if tb.build == "trx":
+        tb.enc_hold()
+        tb.enc_frame(0, pause=(1, 400))
+        tb.enc_release()
+        tb.idle(80)
+        tb.cmd(f"WS {ING_ABORT:x} 2 2 1")
+        tb.write(ING_ABORT, 2 | 1 << 4, err=1)
+    drain(tb)
+    tb.read(LEN_ERR[0], 0)
+    tb.read(LEN_ERR[1], 0)
+
+    tb.note("snapshot refused")
+    tb.cmd(f"WS {STAT_SNAP:x} 1 1 1")
+    tb.cmd(f"WS {STAT_SNAP:x} 1 7 1")
+    tb.write(STAT_SNAP, 3, err=1)
+    tb.write(STAT_SNAP, 1 << 31 | 1, err=1)
+    for s in range(2):
+        for e in range(16):
+            tb.read(stat_addr(s, e, stats.FRAMES), 0)
+    tb.write(STAT_SNAP, 1)
+    model_statistics(tb)
+    tb.cmd(f"STATMIN 1 {stats.FRAMES}")
+    tb.cmd("STATALL")
+    tb.cmd(f"WS {STAT_SNAP:x} 1 e 1")
+    model_statistics(tb)
+    tb.write(STAT_SNAP, 1)
+    for s in range(2):
+        for e in range(16):
+            tb.read(stat_addr(s, e, stats.FRAMES), 0)
+    tb.cmd("STATALL")
+    finish(tb)
+
+
+def t_apb_address(tb):
+    """Unaligned and unmapped addresses answer PSLVERR with PRDATA 0 and change nothing."""
+    codec_setup(tb)
+    tb.write(IRQ_ENABLE, 0x5A)
+    tb.write(IRQ_STATUS, 0xFF)
+    regs = [ID, CTRL, CT_WSEL, COMMIT, COMMIT_STS, ING_ABORT, IRQ_STATUS, IRQ_ENABLE, GOV_THR[0],
+            GOV_STS, WIN_CFG, WIN_MEAN[0], STAT_SNAP, MCS_SHADOW, MCS_ACTIVE + 0x7C,
+            stat_addr(0, 0, 0), stat_addr(1, 15, 12)]
+
+    tb.note("unaligned addresses")
+    for addr in regs:
+        for low in (1, 2, 3):
+            tb.read(addr + low, 0, 0xFFFFFFFF, err=1)
+            tb.write(addr + low, 1, err=1)
+    tb.read(CTRL, 1)
+    tb.read(CT_WSEL, 2)
+    tb.read(COMMIT_STS, 0, 3)
+    tb.read(IRQ_ENABLE, 0x5A)
+    tb.read(IRQ_STATUS, 0)
+    tb.read(WIN_CFG, 6 | 6 << 8)
+    for e in range(16):
+        tb.read(MCS_ACTIVE + 4 * e, tb.active[0][e])
+
+    tb.note("holes in the map")
+    for addr in unmapped(tb):
+        tb.read(addr, 0, 0xFFFFFFFF, err=1)
+        tb.write(addr, 0xFFFFFFFF, err=1)
+    tb.read(stat_addr(1, 15, 12), 0)
+
+    tb.note("a loaded code reads 0 with PSLVERR while no bank is open")
+    tb.read(code_addr(0), 0, 0xFFFFFFFF, err=1)
+    tb.read(ct_addr(0, 0, 0), 0, 0xFFFFFFFF, err=1)
+    tb.read(ct_addr(3, 1, 39), 0, 0xFFFFFFFF, err=1)
+
+    tb.note("code table holes with bank 1 open")
+    tb.open(1)
+    code = codes.load_code("a", "910", tb.z)
+    tb.load(1, 0, code, absent=False)
+    for n in (0, 7):
+        tb.read(code_addr(n, 12), 0, 0xFFFFFFFF, err=1)
+        tb.write(code_addr(n, 12), 0, err=1)
+        for low in (1, 2, 3, 5, 9):
+            tb.read(code_addr(n) + low, 0, 0xFFFFFFFF, err=1)
+    for addr in (code_addr(8), code_addr(31, 12), 0x03FC):
+        tb.read(addr, 0, 0xFFFFFFFF, err=1)
+        tb.write(addr, 4, err=1)
+    rows = code.rows
+    for r, c in ((0, 40), (0, 63), (rows - 1, 40), (rows, 0), (9, 0), (10, 0), (15, 63)):
+        tb.read(ct_addr(0, r, c), 0, 0xFFFFFFFF, err=1)
+        tb.write(ct_addr(0, r, c), 1, err=1)
+    for low in (1, 2, 3):
+        tb.read(ct_addr(0, 0, 0) + low, 0, 0xFFFFFFFF, err=1)
+        tb.write(ct_addr(0, 0, 0) + low, 1, err=1)
+    for c in (0, 39):
+        h = int(code.shifts[0, c])
+        tb.read(ct_addr(0, 0, c), h if h >= 0 else NO_BLOCK)
+    tb.read(ct_addr(1, 0, 0), 0, 0xFFFFFFFF, err=1)
+    tb.close()
+    tb.read(COMMIT_STS, 0, 3 << 4)
+    tb.end()
+
+
+def t_apb_random(tb, count=1500):
+    """Random reads and writes, legal and not, with and without idle cycles between them."""
+    limits = field_limits(tb)
+    values = {addr: reset for addr, reset, _, _ in rw_registers(tb)}
+    shadow = [[0] * 16 for _ in range(2)]
+    wsel = 2
+    rng = tb.rng
+    holes = unmapped(tb)
+    plain = list(limits)
+    for _ in range(count):
+        kind = rng.random()
+        if kind < 0.45:
+            addr = int(rng.choice(plain))
+            write = rng.random() < 0.6
+            if write:
+                word = random_word(tb, limits[addr])
+                strb = 0xF if rng.random() < 0.85 else int(rng.integers(0, 15))
+                ok = strb == 0xF and legal(limits[addr], word)
+                tb.cmd(f"WS {addr:x} {word:x} {strb:x} {int(not ok)}")
+                if ok:
+                    values[addr] = word
+            else:
+                tb.read(addr, values[addr])
+        elif kind < 0.65:
+            s = int(rng.integers(0, 2))
+            e = int(rng.integers(0, 16))
+            addr = MCS_SHADOW + 64 * s + 4 * e
+            if rng.random() < 0.6:
+                word = int(rng.integers(0, 1 << 21))
+                if rng.random() < 0.5:
+                    word = word & ~(7 << 10) & ~(15 << 6) | int(rng.integers(1, 9)) << 6
+                    word = word & ~(0x7FF << 10) | 8 * int(rng.integers(0, 2 * tb.z + 1)) << 10
+                if rng.random() < 0.05:
+                    word |= 1 << int(rng.integers(21, 32))
+                ok = mcs_legal(tb, word)
+                tb.write(addr, word, err=int(not ok))
+                if ok:
+                    shadow[s][e] = word
+            else:
+                tb.read(addr, shadow[s][e])
+                tb.read(MCS_ACTIVE + 64 * s + 4 * e, 0)
+        elif kind < 0.75:
+            if rng.random() < 0.5:
+                sel = int(rng.integers(0, 4))
+                tb.write(CT_WSEL, sel, err=int(sel == 3))
+                if sel != 3:
+                    wsel = sel
+            else:
+                tb.read(CT_WSEL, wsel)
+        elif kind < 0.85:
+            addr = int(rng.choice(holes)) if rng.random() < 0.5 else \
+                int(rng.choice(plain)) + int(rng.integers(1, 4))
+            if rng.random() < 0.5:
+                tb.read(addr, 0, 0xFFFFFFFF, err=1)
+            else:
+                tb.write(addr, int(rng.integers(0, 1 << 32)), err=1)
+        else:
+            choice = int(rng.integers(0, 5))
+            if choice == 0:
+                tb.read(ID, id_value(tb))
+            elif choice == 1:
+                tb.read(GOV_STS, 8 | 8 << 8, 0xF0F)
+            elif choice == 2:
+                tb.read(COMMIT_STS, 1 << 4 + wsel if wsel < 2 else 0, 0x3333)
+            elif choice == 3:
+                tb.read(stat_addr(int(rng.integers(0, 2)), int(rng.integers(0, 16)),
+                                  int(rng.integers(0, 13))), 0)
+            else:
+                tb.read(IRQ_STATUS, 0)
+        gap = int(rng.integers(0, 3)) if rng.random() < 0.3 else 0
+        if gap:
+            tb.idle(gap)
+    tb.write(CORE_PARK, 0)
+    tb.cmd("IRQ 0")
+    tb.end()
+
+
+def t_apb_reserved(tb):
+    """Every bit of every writable register alone, against its field limits."""
+    limits = field_limits(tb)
+    for addr, reset, _, _ in rw_registers(tb):
+        fields = limits[addr]
+        current = reset
+        for bit in range(32):
+            word = reset ^ 1 << bit
+            ok = legal(fields, word)
+            tb.write(addr, word, err=int(not ok))
+            if ok:
+                current = word
+            tb.read(addr, current)
+        tb.write(addr, reset)
+    tb.note("single bits of the write-only and W1C registers")
+    for addr, allowed in ((CT_WSEL, (0, 1)), (COMMIT, (0, 1)), (ING_ABORT, (0, 1)),
+                          (IRQ_STATUS, range(8)), (STAT_SNAP, (0,))):
+        for bit in range(32):
+            tb.write(addr, 1 << bit, err=int(bit not in allowed))
+        if addr == CT_WSEL:
+            tb.write(CT_WSEL, 2)
+    tb.poll(COMMIT_STS, 0, 3)
+    tb.note("single bits of a shadow entry")
+    base = mcs_word(0, 0, 0, False, 1)
+    for bit in range(32):
+        word = base ^ 1 << bit
+        tb.write(MCS_SHADOW + 4, word, err=int(not mcs_legal(tb, word)))
+    tb.write(MCS_SHADOW + 4, 8 << 10 | 1 << 6)
+    tb.read(MCS_SHADOW + 4, 8 << 10 | 1 << 6)
+    tb.write(MCS_SHADOW + 4, 3 << 10)
+    tb.read(MCS_SHADOW + 4, 3 << 10)
+    tb.write(MCS_SHADOW + 4, 0)
+    tb.end()
+
+
+# RATE MATCHING EDGES
+
+def edge_settings(tb, loaded):
+    """(code, S, punct) at the beat edges of every port: one byte kept on the last beat or none cut."""
+    z = tb.z
+    out_w = 16 * z
+    lanes = tb.lanes
+    settings = []
+    for n, code in enumerate(loaded):
+        k = code.k
+        for punct in (False, True):
+            p = 2 * z if punct else 0
+            total = 40 * z - p
+            wanted = {0, 8, 16 * z, k % out_w, (k - 8) % out_w}
+            for width in {8 * z, lanes}:
+                for rest in (0, 8):
+                    s = (total - rest) % width
+                    wanted |= {s, s + width}
+            for s in sorted(wanted):
+                if 0 <= s <= 16 * z and s % 8 == 0:
+                    settings.append((n, s, punct))
+    return settings
+
+
+CW_PATTERNS = [(0, 0), (2, 0x1), (3, 0x3), (8, 0x80), (5, 0x6), (7, 0x7E), (16, 0x00FF)]
+
+
+def t_rate_edges(tb):
+    """Entries at the beat edges of the LLR, egress, encoder and coded ports, with output patterns."""
+    tb.open(0)
+    loaded = load_rates(tb, 0, "a")
+    tb.close()
+    disable_governor(tb)
+    tb.set_ctrl(True)
+    settings = edge_settings(tb, loaded)
+    tb.note(f"{len(settings)} settings")
+    rounds = [settings[i:i + 16] for i in range(0, len(settings), 16)]
+    for number, chunk in enumerate(rounds):
+        for e in range(16):
+            n, s, punct = chunk[e % len(chunk)]
+            for stream in range(2):
+                tb.entry(stream, e, 0, n, shorten=s, punct=punct, max_iter=1 + (e + number) % 8)
+        commit_both(tb)
+        if tb.build == "trx":
+            length, mask = CW_PATTERNS[number % len(CW_PATTERNS)]
+            tb.cmd(f"CWPAT {length} {mask:x}")
+        tb.backpressure(100 if number % 2 == 0 else 60, 0, 0)
+        gaps = number % 2 == 1
+        for p in range(tb.ports):
+            tb.hold(p)
+        if tb.build == "trx":
+            tb.enc_hold()
+        for e in range(16):
+            for p in range(tb.ports):
+                gap = int(tb.rng.integers(0, 6)) if gaps else 0
+                tb.frame(p, e, "awgn", float(tb.rng.uniform(2.5, 5.0)), gap=gap)
+            if tb.build == "trx":
+                gap = int(tb.rng.integers(0, 6)) if gaps else 0
+                tb.enc_frame(e, gap=gap, beat_gap=int(gaps and e % 3 == 0))
+        for p in range(tb.ports):
+            tb.release(p)
+        if tb.build == "trx":
+            tb.enc_release()
+        drain(tb, 60000)
+    if tb.build == "trx":
+        tb.cmd("CWPAT 0 0")
+    tb.write(STAT_SNAP, 1)
+    model_statistics(tb)
+    tb.cmd("STATALL 1")
+    for s in range(2):
+        tb.read(LEN_ERR[s], 0)
+    finish(tb, 60000)
+
+
+# STATISTICS
+
+def t_stat_window_cfg(tb):
+    """Refused WIN_CFG writes keep the window, an accepted one restarts it, snapshots never touch it."""
+    codec_setup(tb)
+    disable_governor(tb)
+    stat_begin(tb)
+    tb.write(IRQ_STATUS, 0xFF)
+    tb.write(IRQ_ENABLE, 0xC0)
+    window_streams = streams(tb)
+    windows = [stats.Window(), stats.Window()]
+    delivered = [0, 0]
+
+    def apply(log2n):
+        word = log2n[0] | log2n[1] << 8
+        tb.write(WIN_CFG, word)
+        for s in range(2):
+            windows[s].configure(log2n[s])
+
+    def send(frames):
+        for p in range(tb.ports):
+            tb.hold(p)
+            for _ in range(frames):
+                tb.frame(p, int(tb.rng.integers(0, 13)), "awgn",
+                         float(tb.rng.uniform(1.0, 4.0)))
+            tb.release(p)
+        drain(tb)
+        tb.idle(WIN_MEAN_LATENCY + 2)
+        completed = [False, False]
+        for s in window_streams:
+            counts = tb.iteration_counts(s)
+            for it in counts[delivered[s]:]:
+                completed[s] |= windows[s].deliver(it)
+            delivered[s] = len(counts)
+            tb.read(WIN_MEAN[s], windows[s].value)
+        return completed
+
+    apply((2, 2))
+    tb.note("half a window, then refused writes")
+    send(2)
+    tb.write(WIN_CFG, 13 | 2 << 8, err=1)
+    tb.write(WIN_CFG, 2 | 2 << 8 | 1 << 12, err=1)
+    tb.cmd(f"WS {WIN_CFG:x} 202 7 1")
+    tb.cmd(f"WS {WIN_CFG:x} 0 1 1")
+    tb.read(WIN_CFG, 2 | 2 << 8)
+    tb.write(STAT_SNAP, 1)
+    model_statistics(tb)
+    tb.cmd("STATALL")
+    tb.note("the window completes with the frames from before")
+    done = send(2)
+    for s in window_streams:
+        tb.read(WIN_MEAN[s], 1 << 16, 0xFFFF0000)
+    tb.read(IRQ_STATUS, sum(int(done[s]) << 6 + s for s in range(2)), 0xC0)
+    tb.cmd("IRQ 1")
+    tb.write(IRQ_STATUS, 0xC0)
+    tb.cmd("IRQ 0")
+
+    tb.note("an accepted write of the same value restarts the window")
+    send(3)
+    apply((2, 2))
+    done = send(3)
+    tb.read(IRQ_STATUS, 0, 0xC0)
+    tb.cmd("IRQ 0")
+    for s in window_streams:
+        tb.read(WIN_MEAN[s], 1 << 16, 0xFFFF0000)
+    done = send(1)
+    tb.read(IRQ_STATUS, sum(int(done[s]) << 6 + s for s in range(2)), 0xC0)
+    for s in window_streams:
+        tb.read(WIN_MEAN[s], 2 << 16, 0xFFFF0000)
+
+    tb.note("one-frame windows")
+    apply((0, 0))
+    send(5)
+    for s in window_streams:
+        tb.read(WIN_MEAN[s], 7 << 16, 0xFFFF0000)
+
+    if tb.build == "trx":
+        tb.note("encoder frames leave the stream 1 window alone")
+        tb.write(IRQ_STATUS, 0xFF)
+        tb.enc_hold()
+        for e in range(6):
+            tb.enc_frame(e)
+        tb.enc_release()
+        drain(tb)
+        tb.idle(10)
+        tb.read(WIN_MEAN[1], 0)
+        tb.read(IRQ_STATUS, 0, 0x80)
+    tb.write(STAT_SNAP, 1)
+    tb.cmd("STATALL 1")
+    tb.cmd("WINSUM")
+    finish(tb)
+
+
+# INTERRUPT
+
+def t_irq_commit_meet(tb):
+    """A commit that lands at a held TLAST against the W1C write of its cause, from before to after."""
+    codec_setup(tb)
+    disable_governor(tb)
+    inputs = list(range(tb.ports)) + ([1] if tb.build == "trx" else [])
+    for index, port in enumerate(inputs):
+        encoder = tb.build == "trx" and index == 1
+        stream = 1 if encoder else tb.port_stream(port)
+        bit = 1 << 4 + stream
+        for offset in (-2, -1, 0, 1, 2):
+            tb.note(f"stream {stream}: W1C {offset} cycles from the TLAST that lands the commit")
+            tb.write(IRQ_STATUS, 0xFF)
+            tb.write(IRQ_ENABLE, bit)
+            if encoder:
+                tb.enc_hold()
+                tb.cmd(f"GATE {port} {tb.enc_count} 1")
+                tb.enc_frame(0)
+                tb.enc_release()
+            else:
+                tb.hold(port)
+                tb.cmd(f"GATE {port} {tb.frame_count[port]} 1")
+                tb.frame(port, 0, "awgn", 4.0)
+                tb.release(port)
+            tb.idle(30)
+            tb.write(COMMIT, 1 << stream)
+            tb.read(COMMIT_STS, 1 << stream, 1 << stream)
+            tb.cmd(f"APBIN {port} {offset} {IRQ_STATUS:x} {bit:x} 0 20000")
+            tb.idle(4)
+            tb.read(COMMIT_STS, 0, 1 << stream)
+            tb.read(IRQ_STATUS, bit if offset <= 0 else 0, bit)
+            tb.cmd(f"IRQ {int(offset <= 0)}")
+            if encoder:
+                tb.enc_wait_sent()
+            else:
+                tb.wait_sent(port)
+    tb.write(IRQ_ENABLE, 0)
+    finish(tb)
+
+
+TESTS = {
+    "apb_strobe": t_apb_strobe,
+    "apb_address": t_apb_address,
+    "apb_random": t_apb_random,
+    "apb_reserved": t_apb_reserved,
+    "rate_edges": t_rate_edges,
+    "stat_window_cfg": t_stat_window_cfg,
+    "irq_commit_meet": t_irq_commit_meet,
+}
