@@ -535,6 +535,68 @@ def t_stat_window_cfg(tb):
     finish(tb)
 
 
+# The last coded beat of a one-beat frame follows its input beat by 13 to 16 cycles (measured)
+SNAP_CODED_OFFSETS = [-1, 0] + list(range(8, 26))
+
+
+def t_stat_snap_coded(tb):
+    """STAT_SNAP swept across the coded output of one encoder frame, each interval checked."""
+    tb.open(0)
+    load_rates(tb, 0, "a", ("34",))
+    tb.close()
+    tb.entry(1, 3, 0, 0, shorten=16 * tb.z, punct=True)
+    tb.entry(1, 4, 0, 0)
+    commit_both(tb)
+    stat_begin(tb)
+    encoder = tb.ports
+    for entry in (3, 4):
+        for offset in SNAP_CODED_OFFSETS:
+            tb.enc_hold()
+            tb.cmd(f"GATE {encoder} {tb.enc_count} {int(entry == 4)}")
+            tb.enc_frame(entry)
+            tb.enc_release()
+            tb.cmd(f"APBIN {encoder} {offset} {STAT_SNAP:x} 1 0 20000")
+            tb.enc_wait_sent()
+            tb.cw_wait()
+            tb.cmd("STATALL")
+    tb.write(STAT_SNAP, 1)
+    tb.cmd("STATALL")
+    tb.read(stat_addr(1, 3, stats.FRAMES), 0)
+    tb.cmd(f"STATDONE {2 * len(SNAP_CODED_OFFSETS) + 1}")
+    finish(tb)
+
+
+def t_abort_after_last(tb):
+    """ING_ABORT after a TLAST, while the frame is decoded or its coded bits still leave, does nothing."""
+    codec_setup(tb)
+    disable_governor(tb)
+    for p in range(tb.ports):
+        stream = tb.port_stream(p)
+        for entry in (0, 7, 12):
+            tb.hold(p)
+            tb.frame(p, entry, "awgn", 3.0)
+            tb.release(p)
+            tb.wait_sent(p)
+            tb.write(ING_ABORT, 1 << stream)
+            tb.wait_out(stream)
+            tb.write(ING_ABORT, 1 << stream)
+        tb.read(LEN_ERR[stream], 0)
+    if tb.build == "trx":
+        tb.cmd("CWBP 5")
+        for entry in (0, 7, 12, 15):
+            tb.enc_hold()
+            tb.enc_frame(entry)
+            tb.enc_release()
+            tb.enc_wait_sent()
+            tb.write(ING_ABORT, 2)
+            tb.write(ING_ABORT, 3)
+            tb.cw_wait()
+        tb.cmd("CWBP 100")
+        tb.read(LEN_ERR[1], 0)
+    tb.read(IRQ_STATUS, 0, 0xF)
+    finish(tb)
+
+
 # INTERRUPT
 
 def t_irq_commit_meet(tb):
@@ -584,4 +646,6 @@ TESTS = {
     "rate_edges": t_rate_edges,
     "stat_window_cfg": t_stat_window_cfg,
     "irq_commit_meet": t_irq_commit_meet,
+    "stat_snap_coded": t_stat_snap_coded,
+    "abort_after_last": t_abort_after_last,
 }
