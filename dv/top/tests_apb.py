@@ -597,6 +597,69 @@ def t_abort_after_last(tb):
     finish(tb)
 
 
+# CODE TABLE
+
+def t_code_table_full(tb):
+    """All sixteen codes of both banks loaded, read back and used by every entry of every stream."""
+    disable_governor(tb)
+    rates = ("34", "45", "78", "910")
+    loaded = [[None] * 8 for _ in range(2)]
+    for bank in range(2):
+        tb.open(bank)
+        for n in range(8):
+            family = "ab"[(n + bank) % 2]
+            code = codes.load_code(family, rates[(n + 3 * bank) % 4], tb.z)
+            code = code.with_offset((n + bank) % 4)
+            tb.load(bank, n, code, order=n != 5, shuffle=n % 2 == 1, absent=n == 2)
+            loaded[bank][n] = tb.banks[bank][n]
+        tb.note(f"bank {bank} read back after every code is written")
+        for n in range(8):
+            code = loaded[bank][n]
+            tb.read(code_addr(n), code.rows | code.offset << 4 | 1 << 31)
+            lo = sum(code.order[i] << 4 * i for i in range(min(8, code.rows)))
+            hi = sum(code.order[8 + i] << 4 * i for i in range(code.rows - 8))
+            tb.read(code_addr(n, 4), lo)
+            tb.read(code_addr(n, 8), hi)
+            for r in range(code.rows):
+                for c in (0, int(tb.rng.integers(1, 39)), 39):
+                    h = int(code.shifts[r, c])
+                    tb.read(ct_addr(n, r, c), h if h >= 0 else NO_BLOCK)
+        tb.close()
+    tb.read(COMMIT_STS, 0, 0x3333)
+    for s in range(2):
+        for e in range(16):
+            bank, n = e // 8, e % 8
+            shorten = 8 * int(tb.rng.integers(0, 2 * tb.z + 1)) if e % 3 else 0
+            tb.entry(s, e, bank, n, shorten=shorten, punct=e % 4 == 1,
+                     max_iter=int(tb.rng.integers(2, 9)))
+    commit_both(tb)
+    tb.read(COMMIT_STS, 3 << 8, 0x3333)
+    for s in range(2):
+        for e in range(16):
+            tb.read(MCS_ACTIVE + 64 * s + 4 * e, tb.active[s][e])
+    tb.set_ctrl(True)
+    for p in range(tb.ports):
+        tb.hold(p)
+        for e in range(16):
+            for _ in range(2):
+                tb.frame(p, e, "awgn", float(tb.rng.uniform(2.0, 5.0)))
+        tb.release(p)
+    if tb.build == "trx":
+        tb.cmd("CWBP 70")
+        tb.enc_hold()
+        for e in range(16):
+            tb.enc_frame(e)
+            tb.enc_frame(e, info=None, gap=3)
+        tb.enc_release()
+    drain(tb, 60000)
+    tb.write(CT_WSEL, 0, err=1)
+    tb.write(CT_WSEL, 1, err=1)
+    tb.write(STAT_SNAP, 1)
+    model_statistics(tb)
+    tb.cmd("STATALL 1")
+    finish(tb, 60000)
+
+
 # INTERRUPT
 
 def t_irq_commit_meet(tb):
@@ -658,4 +721,5 @@ TESTS = {
     "irq_commit_meet": t_irq_commit_meet,
     "stat_snap_coded": t_stat_snap_coded,
     "abort_after_last": t_abort_after_last,
+    "code_table_full": t_code_table_full,
 }
