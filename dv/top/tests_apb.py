@@ -660,6 +660,52 @@ def t_code_table_full(tb):
     finish(tb, 60000)
 
 
+def t_stat_win_burst(tb):
+    """WIN_CFG and STAT_SNAP writes swept through a burst of one-beat deliveries released together."""
+    tb.open(0)
+    load_rates(tb, 0, "a", ("34",))
+    tb.close()
+    for s in range(2):
+        tb.entry(s, 0, 0, 0, shorten=16 * tb.z, max_iter=int(tb.rng.integers(3, 9)))
+    commit_both(tb)
+    disable_governor(tb)
+    tb.set_ctrl(True)
+    stat_begin(tb)
+    for delay in range(10):
+        log2n = delay % 3
+        tb.write(WIN_CFG, log2n | (2 - log2n) << 8)
+        tb.cmd("HOLD 1")
+        for p in range(tb.ports):
+            tb.hold(p)
+            for _ in range(7):
+                tb.frame(p, 0, "awgn", float(tb.rng.uniform(1.5, 4.0)))
+            tb.release(p)
+            tb.wait_sent(p)
+        tb.idle(400)
+        tb.cmd("HOLD 0")
+        if delay // 2:
+            tb.idle(delay // 2)
+        if delay % 2:
+            tb.write(STAT_SNAP, 1)
+        tb.write(WIN_CFG, (log2n + 1) | (3 - log2n) << 8)
+        for s in streams(tb):
+            tb.read(WIN_MEAN[s], 0, 0)
+        for s in streams(tb):
+            tb.wait_out(s)
+        tb.idle(WIN_MEAN_LATENCY + 2)
+        for s in streams(tb):
+            tb.read(WIN_MEAN[s], 0, 0)
+        if delay % 2:
+            tb.cmd("STATALL")
+        tb.write(STAT_SNAP, 1)
+        tb.cmd("STATALL")
+        tb.write(STAT_SNAP, 1)
+        tb.cmd("STATALL")
+    tb.cmd("WINSUM")
+    tb.cmd("STATDONE 20")
+    tb.end()
+
+
 # INTERRUPT
 
 def t_irq_commit_meet(tb):
@@ -722,4 +768,5 @@ TESTS = {
     "stat_snap_coded": t_stat_snap_coded,
     "abort_after_last": t_abort_after_last,
     "code_table_full": t_code_table_full,
+    "stat_win_burst": t_stat_win_burst,
 }

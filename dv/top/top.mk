@@ -282,10 +282,12 @@ toptb-stress-long:
 # Partial strobes, reserved bits, unaligned and unmapped addresses and random
 # register traffic, frames at the beat edges of every port under fixed coded
 # output patterns, refused and accepted WIN_CFG writes in the middle of a
-# window, and a commit cause that meets its W1C write (dv/top/tests_apb.py).
-# They run outside CI.
+# window or through a burst of deliveries, STAT_SNAP swept across the last coded
+# beat, a commit cause that meets its W1C write, aborts after a TLAST, and all
+# sixteen codes in use (dv/top/tests_apb.py). They run outside CI.
 TOPTB_APB16_TESTS := apb_strobe apb_address apb_random apb_reserved rate_edges stat_window_cfg \
-  irq_commit_meet
+  irq_commit_meet abort_after_last code_table_full stat_win_burst
+TOPTB_APB_TRX_ONLY := stat_snap_coded
 # Known failures, each with its reason
 TOPTB_APB_TRX16_FAIL ?=
 TOPTB_APB_RX216_FAIL ?=
@@ -298,7 +300,8 @@ toptb-known-fail: toptb-apb-known-fail
 toptb-apb:
 	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z16)
 	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,rx2_z16)
-	$(TOPTB_RUN) --run trx_z16 $(filter-out $(TOPTB_APB_TRX16_FAIL),$(TOPTB_APB16_TESTS)) \
+	$(TOPTB_RUN) --run trx_z16 $(filter-out $(TOPTB_APB_TRX16_FAIL),$(TOPTB_APB16_TESTS) \
+	  $(TOPTB_APB_TRX_ONLY)) \
 	  --run rx2_z16 $(filter-out $(TOPTB_APB_RX216_FAIL),$(TOPTB_APB16_TESTS))
 
 toptb-apb-known-fail: toptb-bins
