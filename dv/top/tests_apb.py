@@ -706,6 +706,158 @@ def t_stat_win_burst(tb):
     tb.end()
 
 
+def t_ct_row_count(tb):
+    """The 32-block limit of a row follows rewrites and removals, and a ROWS write clears the rows."""
+    z = tb.z
+    tb.open(1)
+    tb.write(code_addr(0), 4)
+    shift = {}
+
+    def put(c, h, err=0, r=0):
+        tb.write(ct_addr(0, r, c), h, err=err)
+        if not err:
+            shift[(r, c)] = h
+
+    tb.note("row 0 filled to 32 blocks")
+    for c in range(32):
+        put(c, c % z)
+    put(32, 1, err=1)
+    put(5, (shift[(0, 5)] + 3) % z)
+    put(33, 1, err=1)
+    put(36, 2, err=1)
+    tb.note("a removal frees a place, a second removal of the same block changes nothing")
+    put(5, NO_BLOCK)
+    put(5, NO_BLOCK)
+    put(33, 7)
+    put(34, 1, err=1)
+    put(40, NO_BLOCK, err=1)
+    put(5, 0, err=1)
+    put(33, NO_BLOCK)
+    put(36, 4)
+    put(37, 4, err=1)
+    tb.note("shift range and the staircase")
+    for c in range(33):
+        tb.write(ct_addr(0, 1, c), z, err=1)
+        tb.write(ct_addr(0, 1, c), 0x7E, err=1)
+    put(36, 0, r=1)
+    put(37, z - 1, r=1)
+    put(36, 0, err=1, r=2)
+    put(37, 0, r=2)
+    put(38, 0, r=2)
+    put(39, 0, err=1, r=2)
+    put(38, 0, r=3)
+    put(39, 0, r=3)
+    put(38, 0, err=1, r=1)
+    for (r, c), h in sorted(shift.items()):
+        tb.read(ct_addr(0, r, c), h)
+    tb.read(ct_addr(0, 0, 34), NO_BLOCK)
+    tb.read(ct_addr(0, 0, 35), NO_BLOCK)
+
+    tb.note("a ROWS write clears every block of its rows")
+    tb.write(code_addr(0, 4), 0x0123)
+    tb.read(code_addr(0, 4), 0x0123)
+    tb.write(code_addr(0), 10 | 1 << 4)
+    tb.read(code_addr(0), 10 | 1 << 4 | 1 << 31)
+    tb.read(code_addr(0, 4), 0x76543210)
+    tb.read(code_addr(0, 8), 0x98)
+    for (r, c) in sorted(shift):
+        tb.read(ct_addr(0, r, c), NO_BLOCK)
+    for r in (4, 9):
+        tb.read(ct_addr(0, r, 0), NO_BLOCK)
+    for c in list(range(30)) + [38, 39]:
+        put(c, (c + 1) % z, r=9)
+    put(30, 0, err=1, r=9)
+    put(37, 0, err=1, r=9)
+    tb.write(code_addr(0), 4)
+    tb.read(ct_addr(0, 9, 0), 0, 0xFFFFFFFF, err=1)
+    tb.read(ct_addr(0, 0, 0), NO_BLOCK)
+    tb.write(code_addr(0), 10)
+    tb.read(ct_addr(0, 9, 0), NO_BLOCK)
+    tb.close()
+    tb.end()
+
+
+def t_enc_w3(tb):
+    """The encoder on a code with 32-block rows and on a sparse code, at every rate-matching extreme."""
+    tb.open(0)
+    tb.load(0, 0, codes.load_code("w3", "910", tb.z))
+    tb.load(0, 1, codes.load_code("sparse", "34", tb.z))
+    tb.close()
+    for n in range(2):
+        for i, (shorten, punct) in enumerate(((0, False), (0, True), (8 * tb.z, True),
+                                              (16 * tb.z, False), (16 * tb.z, True))):
+            tb.entry(1, 5 * n + i, 0, n, shorten=shorten, punct=punct)
+    commit_both(tb)
+    tb.enc_hold()
+    for rnd in range(3):
+        for e in range(10):
+            tb.enc_frame(e, gap=rnd)
+    tb.enc_release()
+    tb.cmd("CWPAT 3 5")
+    tb.enc_wait_sent(60000)
+    tb.cw_wait(60000)
+    tb.cmd("CWPAT 0 0")
+    tb.write(STAT_SNAP, 1)
+    model_statistics(tb)
+    finish(tb)
+
+
+def t_ct_random(tb, count=1500):
+    """Random code-table writes and reads back to back over eight codes, legal and not."""
+    z = tb.z
+    rng = tb.rng
+    rows = [0] * 8
+    table = {}
+
+    def staircase_ok(m, r, c):
+        j = c - (40 - m)
+        if j < 0:
+            return True
+        if j == m - 1:
+            return r == m - 1
+        return r in (j, j + 1)
+
+    tb.open(1)
+    for _ in range(count):
+        n = int(rng.integers(0, 8))
+        kind = rng.random()
+        if kind < 0.04 or rows[n] == 0:
+            m = int(rng.integers(3, 12))
+            ok = 4 <= m <= 10
+            tb.write(code_addr(n), m | int(rng.integers(0, 4)) << 4, err=int(not ok))
+            if ok:
+                rows[n] = m
+                for key in [key for key in table if key[0] == n]:
+                    del table[key]
+            continue
+        m = rows[n]
+        r = int(rng.integers(0, m + 1)) if rng.random() < 0.1 else int(rng.integers(0, m))
+        c = int(rng.integers(0, 42)) if rng.random() < 0.1 else int(rng.integers(0, 40))
+        if c >= 40 - m and rng.random() < 0.5:
+            r = min(m - 1, max(0, c - (40 - m) + int(rng.integers(0, 2))))
+        if kind < 0.6:
+            h = NO_BLOCK if rng.random() < 0.2 else \
+                int(rng.integers(0, z + 2)) if rng.random() < 0.9 else 0x7E
+            ok = r < m and c < 40 and (h < z or h == NO_BLOCK)
+            if ok and h != NO_BLOCK and (n, r, c) not in table:
+                ok = staircase_ok(m, r, c) and \
+                    sum(1 for key in table if key[:2] == (n, r)) < 32
+            tb.write(ct_addr(n, r, c), h, err=int(not ok))
+            if ok:
+                if h == NO_BLOCK:
+                    table.pop((n, r, c), None)
+                else:
+                    table[(n, r, c)] = h
+        else:
+            ok = r < m and c < 40
+            tb.read(ct_addr(n, r, c), table.get((n, r, c), NO_BLOCK) if ok else 0,
+                    err=int(not ok))
+    for (n, r, c), h in sorted(table.items())[:200]:
+        tb.read(ct_addr(n, r, c), h)
+    tb.close()
+    tb.end()
+
+
 # INTERRUPT
 
 def t_irq_commit_meet(tb):
@@ -769,4 +921,7 @@ TESTS = {
     "abort_after_last": t_abort_after_last,
     "code_table_full": t_code_table_full,
     "stat_win_burst": t_stat_win_burst,
+    "ct_row_count": t_ct_row_count,
+    "enc_w3": t_enc_w3,
+    "ct_random": t_ct_random,
 }

@@ -283,11 +283,12 @@ toptb-stress-long:
 # register traffic, frames at the beat edges of every port under fixed coded
 # output patterns, refused and accepted WIN_CFG writes in the middle of a
 # window or through a burst of deliveries, STAT_SNAP swept across the last coded
-# beat, a commit cause that meets its W1C write, aborts after a TLAST, and all
-# sixteen codes in use (dv/top/tests_apb.py). They run outside CI.
+# beat, a commit cause that meets its W1C write, aborts after a TLAST, all
+# sixteen codes in use, the block limit of a row and random code-table accesses,
+# and the encoder on 32-block rows (dv/top/tests_apb.py). They run outside CI.
 TOPTB_APB16_TESTS := apb_strobe apb_address apb_random apb_reserved rate_edges stat_window_cfg \
-  irq_commit_meet abort_after_last code_table_full stat_win_burst
-TOPTB_APB_TRX_ONLY := stat_snap_coded
+  irq_commit_meet abort_after_last code_table_full stat_win_burst ct_row_count ct_random
+TOPTB_APB_TRX_ONLY := stat_snap_coded enc_w3
 # Known failures, each with its reason
 TOPTB_APB_TRX16_FAIL ?=
 TOPTB_APB_RX216_FAIL ?=
