@@ -1,5 +1,5 @@
 from gen_top import (COMMIT, COMMIT_STS, CT_WSEL, CTRL, DISP_WEIGHT, GOV_LIM, GOV_STS, GOV_THR,
-                     ID, ING_ABORT, IRQ_ENABLE, IRQ_STATUS, LEN_ERR, MCS_ACTIVE, MCS_SHADOW,
+                     HDR_DROP, ID, ING_ABORT, IRQ_ENABLE, IRQ_STATUS, LEN_ERR, MCS_ACTIVE, MCS_SHADOW,
                      NO_BLOCK, RSV_CORE, RSV_LBUF, RSV_ROB, STAT_SNAP, WIN_CFG, WIN_MEAN, code_addr,
                      codes, ct_addr, mcs_word, stat_addr, stats)
 from tests_codec import (SLOTS, codec_setup, commit_both, disable_governor, drain, finish,
@@ -858,6 +858,96 @@ def t_ct_random(tb, count=1500):
     tb.end()
 
 
+def t_stat_enc_stall(tb):
+    """Encoder input stalls behind a held coded output, with bad headers waiting, counted per entry."""
+    codec_setup(tb)
+    disable_governor(tb)
+    for e in (13, 14, 15):
+        tb.invalidate(1, e)
+    commit_both(tb)
+    tb.write(STAT_SNAP, 1)
+    tb.cmd("STATALL")
+    # The encoder takes many frames before its input stalls behind a held output
+    drops = 0
+    for rnd in range(3):
+        tb.cmd("CWHOLD 1")
+        tb.enc_hold()
+        for _ in range(48):
+            kind = tb.rng.random()
+            if kind < 0.15:
+                tb.enc_frame(int(tb.rng.integers(0, 16)), stream=0)
+                drops += 1
+            elif kind < 0.25:
+                tb.enc_frame(int(tb.rng.integers(13, 16)))
+                drops += 1
+            else:
+                tb.enc_frame(int(tb.rng.integers(0, 13)), gap=int(tb.rng.integers(0, 3)) * rnd)
+        tb.enc_release()
+        tb.idle(600 + 100 * rnd)
+        tb.cmd("CWHOLD 0")
+        tb.enc_wait_sent()
+        tb.cw_wait()
+        tb.write(STAT_SNAP, 1)
+        tb.cmd("STATALL")
+        tb.cmd(f"STATMIN 100 {stats.BACKPRESSURE}")
+    tb.read(HDR_DROP[1], drops)
+    tb.read(HDR_DROP[0], 0)
+    tb.cmd("STATDONE 4")
+    finish(tb)
+
+
+def t_bank_active(tb):
+    """Bank activity from the active and pending shadow maps, and references, against CT_WSEL."""
+    codec_setup(tb)
+    disable_governor(tb)
+    tb.open(1)
+    tb.load(1, 0, codes.load_code("b", "78", tb.z))
+    tb.close()
+    tb.read(COMMIT_STS, 1 << 8, 0x3333)
+
+    tb.note("a shadow entry alone leaves bank 1 inactive")
+    tb.entry(0, 3, 1, 0, shorten=8, max_iter=4)
+    tb.read(COMMIT_STS, 1 << 8, 0x3333)
+    tb.open(1)
+    tb.read(COMMIT_STS, 1 << 5 | 1 << 8, 0x3333)
+    tb.close()
+
+    tb.note("a pending commit makes bank 1 active, the frame in progress holds bank 0")
+    tb.hold(0)
+    tb.frame(0, 0, "awgn", 4.0, pause=(2, 400))
+    tb.release(0)
+    tb.idle(60)
+    tb.read(COMMIT_STS, 1 << 8 | 1 << 12, 0x3333)
+    tb.write(COMMIT, 1)
+    tb.active[0] = list(tb.shadow[0])
+    tb.read(COMMIT_STS, 1 | 3 << 8 | 1 << 12, 0x3333)
+    tb.write(CT_WSEL, 1, err=1)
+    tb.write(CT_WSEL, 0, err=1)
+    tb.read(CT_WSEL, 2)
+    tb.wait_sent(0)
+    tb.poll(COMMIT_STS, 0, 1)
+    tb.frame(0, 3, "awgn", 4.0)
+    tb.wait_sent(0)
+
+    tb.note("bank 0 left by every entry stays referenced until its frames are through")
+    for s in range(2):
+        for e in range(16):
+            if e == 3:
+                tb.entry(s, e, 1, 0)
+            else:
+                tb.invalidate(s, e)
+    commit_both(tb)
+    tb.read(COMMIT_STS, 2 << 8, 0x0300)
+    drain(tb)
+    tb.idle(20)
+    tb.read(COMMIT_STS, 2 << 8, 0x3333)
+    tb.open(0)
+    tb.write(code_addr(0), 4)
+    tb.close()
+    tb.write(CT_WSEL, 1, err=1)
+    finish(tb)
+
+
 # INTERRUPT
 
 def t_irq_commit_meet(tb):
@@ -924,4 +1014,6 @@ TESTS = {
     "ct_row_count": t_ct_row_count,
     "enc_w3": t_enc_w3,
     "ct_random": t_ct_random,
+    "stat_enc_stall": t_stat_enc_stall,
+    "bank_active": t_bank_active,
 }
