@@ -948,6 +948,53 @@ def t_bank_active(tb):
     finish(tb)
 
 
+def t_abort_both(tb):
+    """One ING_ABORT write closes the frames of both streams, and lands both pending commits."""
+    codec_setup(tb)
+    disable_governor(tb)
+    total = [0, 0]
+    for rnd in range(4):
+        tb.note(f"round {rnd}")
+        tb.write(IRQ_STATUS, 0xFF)
+        entry = int(tb.rng.integers(0, 4))
+        for p in range(tb.ports):
+            tb.hold(p)
+            tb.frame(p, entry, "awgn", 4.0, error="abort")
+            tb.release(p)
+        if tb.build == "trx":
+            tb.enc_hold()
+            tb.enc_frame(entry, error="abort")
+            tb.enc_release()
+        for p in range(tb.ports):
+            tb.wait_sent(p)
+        tb.enc_wait_sent()
+        tb.idle(10)
+        tb.read(IRQ_STATUS, 0, 0xC)
+        if rnd % 2:
+            for s in range(2):
+                tb.entry(s, 4, 0, int(tb.rng.integers(0, 4)), max_iter=int(tb.rng.integers(1, 9)))
+            tb.write(COMMIT, 3)
+            tb.idle(10)
+            tb.read(COMMIT_STS, 3, 3)
+            for s in range(2):
+                tb.active[s] = list(tb.shadow[s])
+        tb.write(ING_ABORT, 3)
+        tb.read(COMMIT_STS, 0, 3)
+        for s in range(2):
+            total[s] += 1
+        for p in range(tb.ports):
+            tb.frame(p, 4, "awgn", 4.0)
+        if tb.build == "trx":
+            tb.enc_frame(4)
+        drain(tb)
+        tb.read(IRQ_STATUS, 0xC | (0x30 if rnd % 2 else 0), 0x3C)
+        for s in range(2):
+            tb.read(LEN_ERR[s], total[s])
+    tb.write(STAT_SNAP, 1)
+    model_statistics(tb)
+    finish(tb)
+
+
 # INTERRUPT
 
 def t_irq_commit_meet(tb):
@@ -1016,4 +1063,5 @@ TESTS = {
     "ct_random": t_ct_random,
     "stat_enc_stall": t_stat_enc_stall,
     "bank_active": t_bank_active,
+    "abort_both": t_abort_both,
 }
