@@ -4,7 +4,7 @@ from gen_top import (COMMIT, COMMIT_STS, CT_WSEL, CTRL, DISP_WEIGHT, GOV_LIM, GO
                      codes, ct_addr, mcs_word, stat_addr, stats)
 from tests_codec import (SLOTS, codec_setup, commit_both, disable_governor, drain, finish,
                          model_statistics, rw_registers, stat_begin)
-from top_tests import CORE_PARK, id_value, load_rates, streams
+from top_tests import CORE_PARK, LBUF_OCC, id_value, load_rates, streams
 
 ROB_DEPTH = 72
 WIN_MEAN_LATENCY = 3
@@ -995,6 +995,68 @@ def t_abort_both(tb):
     finish(tb)
 
 
+def t_ct_load_busy(tb):
+    """Bank 1 is loaded while the encoder and decoder run on bank 0, then used by both."""
+    codec_setup(tb)
+    disable_governor(tb)
+    for rnd in range(2):
+        bank = rnd % 2
+        other = 1 - bank
+        tb.note(f"bank {other} loaded under traffic on bank {bank}")
+        tb.backpressure(10, 0, 0)
+        if tb.build == "trx":
+            tb.cmd("CWBP 20")
+        for p in range(tb.ports):
+            tb.hold(p)
+            for _ in range(100):
+                tb.frame(p, int(tb.rng.integers(0, 16)), "awgn", float(tb.rng.uniform(2.0, 5.0)))
+            tb.release(p)
+        if tb.build == "trx":
+            tb.enc_hold()
+            for _ in range(120):
+                tb.enc_frame(int(tb.rng.integers(0, 16)))
+            tb.enc_release()
+        tb.idle(30)
+        tb.open(other)
+        family = "ab"[other]
+        loaded = []
+        for n, rate in enumerate(("910", "78", "45", "34")):
+            code = codes.load_code(family, rate, tb.z).with_offset((n + rnd) % 4)
+            tb.load(other, n, code, shuffle=True)
+            loaded.append(code)
+        for n, code in enumerate(loaded):
+            tb.read(code_addr(n), code.rows | code.offset << 4 | 1 << 31)
+            for r in range(code.rows):
+                c = int(tb.rng.integers(0, 40))
+                h = int(code.shifts[r, c])
+                tb.read(ct_addr(n, r, c), h if h >= 0 else NO_BLOCK)
+        tb.close()
+        tb.cmd(f"PRINT ct_load_end_lbuf {LBUF_OCC:x}")
+        drain(tb, 60000)
+        tb.backpressure(100, 0, 0)
+        if tb.build == "trx":
+            tb.cmd("CWBP 100")
+        for s in range(2):
+            for e in range(16):
+                tb.entry(s, e, other, e % 4, shorten=8 * int(tb.rng.integers(0, 2 * tb.z + 1)),
+                         punct=bool(e & 4), max_iter=int(tb.rng.integers(2, 9)))
+        commit_both(tb)
+    for p in range(tb.ports):
+        tb.hold(p)
+        for _ in range(24):
+            tb.frame(p, int(tb.rng.integers(0, 16)), "awgn", float(tb.rng.uniform(2.0, 5.0)))
+        tb.release(p)
+    if tb.build == "trx":
+        tb.enc_hold()
+        for _ in range(32):
+            tb.enc_frame(int(tb.rng.integers(0, 16)))
+        tb.enc_release()
+    drain(tb, 60000)
+    tb.write(STAT_SNAP, 1)
+    model_statistics(tb)
+    finish(tb, 60000)
+
+
 # INTERRUPT
 
 def t_irq_commit_meet(tb):
@@ -1064,4 +1126,5 @@ TESTS = {
     "stat_enc_stall": t_stat_enc_stall,
     "bank_active": t_bank_active,
     "abort_both": t_abort_both,
+    "ct_load_busy": t_ct_load_busy,
 }

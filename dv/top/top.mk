@@ -285,11 +285,12 @@ toptb-stress-long:
 # window or through a burst of deliveries, STAT_SNAP swept across the last coded
 # beat, a commit cause that meets its W1C write, aborts after a TLAST, all
 # sixteen codes in use, the block limit of a row and random code-table accesses,
-# bank activity against CT_WSEL, the encoder on 32-block rows and encoder
+# bank activity against CT_WSEL, a bank loaded under traffic, one abort of both
+# streams, the encoder on 32-block rows and encoder
 # stalls in the statistics (dv/top/tests_apb.py). They run outside CI.
 TOPTB_APB16_TESTS := apb_strobe apb_address apb_random apb_reserved rate_edges stat_window_cfg \
   irq_commit_meet abort_after_last code_table_full stat_win_burst ct_row_count ct_random \
-  bank_active abort_both
+  bank_active abort_both ct_load_busy
 TOPTB_APB_TRX_ONLY := stat_snap_coded enc_w3 stat_enc_stall
 # Known failures, each with its reason
 TOPTB_APB_TRX16_FAIL ?=
