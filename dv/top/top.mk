@@ -278,16 +278,12 @@ toptb-stress-long:
 	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z16)
 	$(TOPTB_RUN) --run trx_z16 $(TOPTB_STRESS_LONG)
 
-# APB, RATE-MATCHING EDGE AND WINDOW CASES
-# Partial strobes, reserved bits, unaligned and unmapped addresses and random
-# register traffic, frames at the beat edges of every port under fixed coded
-# output patterns, refused and accepted WIN_CFG writes in the middle of a
-# window or through a burst of deliveries, STAT_SNAP swept across the last coded
-# beat, a commit cause that meets its W1C write, aborts after a TLAST, all
-# sixteen codes in use, the block limit of a row and random code-table accesses,
-# bank activity against CT_WSEL, a bank loaded under traffic, one abort of both
-# streams, the encoder on 32-block rows and encoder
-# stalls in the statistics (dv/top/tests_apb.py). They run outside CI.
+# APB, CODE-TABLE, RATE-MATCHING EDGE AND STATISTICS CASES
+# Register accesses refused for their strobe, address or reserved bits, random
+# register and code-table traffic, a bank loaded under traffic, frames at the
+# beat edges of every port, commits, aborts and snapshots placed against frame
+# boundaries, and WIN_CFG writes within a window (dv/top/tests_apb.py). They
+# run outside CI.
 TOPTB_APB16_TESTS := apb_strobe apb_address apb_random apb_reserved rate_edges stat_window_cfg \
   irq_commit_meet abort_after_last code_table_full stat_win_burst ct_row_count ct_random \
   bank_active abort_both ct_load_busy
