@@ -1,7 +1,7 @@
 from gen_top import (COMMIT, COMMIT_STS, CT_WSEL, CTRL, DISP_WEIGHT, GOV_LIM, GOV_STS, GOV_THR,
-                     HDR_DROP, ID, ING_ABORT, IRQ_ENABLE, IRQ_STATUS, LEN_ERR, MCS_ACTIVE, MCS_SHADOW,
-                     NO_BLOCK, RSV_CORE, RSV_LBUF, RSV_ROB, STAT_SNAP, WIN_CFG, WIN_MEAN, code_addr,
-                     codes, ct_addr, mcs_word, stat_addr, stats)
+                     HDR_DROP, ID, ING_ABORT, IRQ_ENABLE, IRQ_STATUS, LEN_ERR, MCS_ACTIVE,
+                     MCS_SHADOW, NO_BLOCK, RSV_CORE, RSV_LBUF, RSV_ROB, STAT_SNAP, WIN_CFG,
+                     WIN_MEAN, code_addr, codes, ct_addr, mcs_word, stat_addr, stats)
 from tests_codec import (SLOTS, codec_setup, commit_both, disable_governor, drain, finish,
                          model_statistics, rw_registers, stat_begin)
 from top_tests import CORE_PARK, LBUF_OCC, id_value, load_rates, streams
@@ -13,7 +13,7 @@ WIN_MEAN_LATENCY = 3
 # REGISTER RULES
 
 def field_limits(tb):
-    """Writable fields as (address, [(low bit, width, lowest, highest)]) with every other bit reserved."""
+    """Fields as (low bit, width, lowest, highest) per address, every other bit reserved."""
     rsv_core = tb.cores * SLOTS // 2
     return {
         CTRL: [(0, 1, 0, 1)],
@@ -371,7 +371,7 @@ def t_apb_reserved(tb):
 # RATE MATCHING EDGES
 
 def edge_settings(tb, loaded):
-    """(code, S, punct) at the beat edges of every port: one byte kept on the last beat or none cut."""
+    """(code, S, punct) whose last beat on some port keeps one byte or is full."""
     z = tb.z
     out_w = 16 * z
     lanes = tb.lanes
@@ -396,7 +396,7 @@ CW_PATTERNS = [(0, 0), (2, 0x1), (3, 0x3), (8, 0x80), (5, 0x6), (7, 0x7E), (16, 
 
 
 def t_rate_edges(tb):
-    """Entries at the beat edges of the LLR, egress, encoder and coded ports, with output patterns."""
+    """Entries at the beat edges of the LLR, egress, encoder and coded ports."""
     tb.open(0)
     loaded = load_rates(tb, 0, "a")
     tb.close()
@@ -445,7 +445,7 @@ def t_rate_edges(tb):
 # STATISTICS
 
 def t_stat_window_cfg(tb):
-    """Refused WIN_CFG writes keep the window, an accepted one restarts it, snapshots never touch it."""
+    """Refused WIN_CFG writes keep the window, and an accepted one restarts it."""
     codec_setup(tb)
     disable_governor(tb)
     stat_begin(tb)
@@ -567,7 +567,7 @@ def t_stat_snap_coded(tb):
 
 
 def t_abort_after_last(tb):
-    """ING_ABORT after a TLAST, while the frame is decoded or its coded bits still leave, does nothing."""
+    """ING_ABORT after a TLAST, while the frame is decoded or coded, does nothing."""
     codec_setup(tb)
     disable_governor(tb)
     for p in range(tb.ports):
@@ -661,7 +661,7 @@ def t_code_table_full(tb):
 
 
 def t_stat_win_burst(tb):
-    """WIN_CFG and STAT_SNAP writes swept through a burst of one-beat deliveries released together."""
+    """WIN_CFG and STAT_SNAP writes swept through a burst of one-beat deliveries."""
     tb.open(0)
     load_rates(tb, 0, "a", ("34",))
     tb.close()
@@ -707,7 +707,7 @@ def t_stat_win_burst(tb):
 
 
 def t_ct_row_count(tb):
-    """The 32-block limit of a row follows rewrites and removals, and a ROWS write clears the rows."""
+    """The 32-block limit of a row across rewrites and removals, and ROWS clearing the rows."""
     z = tb.z
     tb.open(1)
     tb.write(code_addr(0), 4)
@@ -778,7 +778,7 @@ def t_ct_row_count(tb):
 
 
 def t_enc_w3(tb):
-    """The encoder on a code with 32-block rows and on a sparse code, at every rate-matching extreme."""
+    """The encoder on a code with 32-block rows and on a sparse code."""
     tb.open(0)
     tb.load(0, 0, codes.load_code("w3", "910", tb.z))
     tb.load(0, 1, codes.load_code("sparse", "34", tb.z))
@@ -859,7 +859,7 @@ def t_ct_random(tb, count=1500):
 
 
 def t_stat_enc_stall(tb):
-    """Encoder input stalls behind a held coded output, with bad headers waiting, counted per entry."""
+    """Encoder input stalls behind a held coded output, bad headers included."""
     codec_setup(tb)
     disable_governor(tb)
     for e in (13, 14, 15):
@@ -1060,7 +1060,7 @@ def t_ct_load_busy(tb):
 # INTERRUPT
 
 def t_irq_commit_meet(tb):
-    """A commit that lands at a held TLAST against the W1C write of its cause, from before to after."""
+    """A commit landing at a held TLAST against the W1C write of its cause."""
     codec_setup(tb)
     disable_governor(tb)
     inputs = list(range(tb.ports)) + ([1] if tb.build == "trx" else [])
@@ -1123,6 +1123,8 @@ TESTS = {
     "ct_row_count": t_ct_row_count,
     "enc_w3": t_enc_w3,
     "ct_random": t_ct_random,
+    "ct_random_long": lambda tb: t_ct_random(tb, 8000),
+    "apb_random_long": lambda tb: t_apb_random(tb, 8000),
     "stat_enc_stall": t_stat_enc_stall,
     "bank_active": t_bank_active,
     "abort_both": t_abort_both,
