@@ -1057,6 +1057,45 @@ def t_ct_load_busy(tb):
     finish(tb, 60000)
 
 
+def t_commit_close(tb):
+    """A commit closes the open bank only when a valid entry of its map names it."""
+    codec_setup(tb)
+    tb.open(1)
+    tb.load(1, 2, codes.load_code("a", "45", tb.z))
+    tb.write(MCS_SHADOW + 4 * 7, mcs_word(1, 2, valid=False))
+    tb.write(MCS_SHADOW + 64 + 4 * 8, mcs_word(1, 2, valid=False))
+    tb.write(COMMIT, 3)
+    tb.poll(COMMIT_STS, 0, 3)
+    tb.read(CT_WSEL, 1)
+    tb.read(COMMIT_STS, 1 << 5 | 1 << 8, 0x3333)
+    tb.read(MCS_ACTIVE + 4 * 7, mcs_word(1, 2, valid=False))
+    tb.write(code_addr(2), 5)
+    tb.write(code_addr(2), 4)
+    tb.load(1, 2, codes.load_code("a", "910", tb.z))
+    for s in range(2):
+        tb.shadow[s][7 + s] = mcs_word(1, 2, valid=False)
+        tb.active[s][7 + s] = mcs_word(1, 2, valid=False)
+
+    tb.note("a valid entry of stream 1 closes the bank for both")
+    tb.entry(1, 9, 1, 2, max_iter=3)
+    tb.commit(1)
+    tb.read(CT_WSEL, 2)
+    tb.read(COMMIT_STS, 3 << 8, 0x3333)
+    tb.write(code_addr(2), 4, err=1)
+    tb.write(CT_WSEL, 1, err=1)
+    if tb.build == "trx":
+        tb.enc_hold()
+        for _ in range(3):
+            tb.enc_frame(9)
+        tb.enc_release()
+    else:
+        tb.hold(1)
+        for _ in range(3):
+            tb.frame(1, 9, "awgn", 4.0)
+        tb.release(1)
+    finish(tb)
+
+
 # INTERRUPT
 
 def t_irq_commit_meet(tb):
@@ -1129,4 +1168,5 @@ TESTS = {
     "bank_active": t_bank_active,
     "abort_both": t_abort_both,
     "ct_load_busy": t_ct_load_busy,
+    "commit_close": t_commit_close,
 }

@@ -286,7 +286,7 @@ toptb-stress-long:
 # run outside CI.
 TOPTB_APB16_TESTS := apb_strobe apb_address apb_random apb_reserved rate_edges stat_window_cfg \
   irq_commit_meet abort_after_last code_table_full stat_win_burst ct_row_count ct_random \
-  bank_active abort_both ct_load_busy
+  bank_active abort_both ct_load_busy commit_close
 TOPTB_APB_TRX_ONLY := stat_snap_coded enc_w3 stat_enc_stall apb_random_long ct_random_long
 # Known failures, each with its reason
 TOPTB_APB_TRX16_FAIL ?=
