@@ -310,3 +310,34 @@ toptb-prog-known-fail:
 	  -$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z16) $(call TOPTB_BIN,rx2_z16))
 	$(if $(TOPTB_PROG_TRX16_FAIL)$(TOPTB_PROG_RX216_FAIL), \
 	  -$(TOPTB_RUN) --run trx_z16 $(TOPTB_PROG_TRX16_FAIL) --run rx2_z16 $(TOPTB_PROG_RX216_FAIL))
+
+# APB, CODE-TABLE, RATE-MATCHING EDGE AND STATISTICS CASES
+# Register accesses refused for their strobe, address or reserved bits, random
+# register and code-table traffic, a bank loaded under traffic, frames at the
+# beat edges of every port, commits, aborts and snapshots placed against frame
+# boundaries, and WIN_CFG writes within a window (dv/top/tests_apb.py). They
+# run outside CI.
+TOPTB_APB16_TESTS := apb_strobe apb_address apb_random apb_reserved rate_edges stat_window_cfg \
+  irq_commit_meet abort_after_last code_table_full stat_win_burst ct_row_count ct_random \
+  bank_active abort_both ct_load_busy commit_close
+TOPTB_APB_TRX_ONLY := stat_snap_coded enc_w3 stat_enc_stall apb_random_long ct_random_long
+# Known failures, each with its reason
+TOPTB_APB_TRX16_FAIL ?=
+TOPTB_APB_RX216_FAIL ?=
+
+.PHONY: toptb-apb toptb-apb-known-fail
+
+toptb-long: toptb-apb
+toptb-known-fail: toptb-apb-known-fail
+
+toptb-apb:
+	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z16)
+	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,rx2_z16)
+	$(TOPTB_RUN) --run trx_z16 $(filter-out $(TOPTB_APB_TRX16_FAIL),$(TOPTB_APB16_TESTS) \
+	  $(TOPTB_APB_TRX_ONLY)) \
+	  --run rx2_z16 $(filter-out $(TOPTB_APB_RX216_FAIL),$(TOPTB_APB16_TESTS))
+
+toptb-apb-known-fail: toptb-bins
+	$(if $(TOPTB_APB_TRX16_FAIL)$(TOPTB_APB_RX216_FAIL),-$(TOPTB_RUN) \
+	  $(if $(TOPTB_APB_TRX16_FAIL),--run trx_z16 $(TOPTB_APB_TRX16_FAIL)) \
+	  $(if $(TOPTB_APB_RX216_FAIL),--run rx2_z16 $(TOPTB_APB_RX216_FAIL)))
