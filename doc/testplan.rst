@@ -514,6 +514,31 @@ prog_gov_pin               no    A pinned governor step, with every STAT count
                                  iteration limit.
 =========================  ====  ==============================================
 
+The cases of ``dv/top/tests_apb.py`` (``make toptb-apb``, outside CI) check
+the register block as an APB slave and the code table through random and
+refused traffic, and the rate matching and statistics at their edges:
+
+- ``apb_strobe``, ``apb_address``, ``apb_reserved`` and ``apb_random``: every
+  partial PSTRB, misaligned address, hole of the map and reserved bit is
+  refused and changes nothing, and random legal and illegal accesses back to
+  back match a copy of the register rules.
+- ``irq_commit_meet``: the W1C write of the commit cause placed from 2
+  cycles before to 2 after the commit lands.
+- ``ct_row_count``, ``ct_random``, ``code_table_full``, ``bank_active``,
+  ``commit_close`` and ``ct_load_busy``: row limits, random table traffic,
+  all 16 codes of both banks in use, bank state and a bank loaded under
+  traffic on the other.
+- ``rate_edges``, ``enc_w3``, ``abort_after_last`` and ``abort_both``:
+  shortening at the beat edges of every port, the encoder on a dense and a
+  sparse code, and aborts after a TLAST and of both streams.
+- ``stat_window_cfg``, ``stat_win_burst``, ``stat_snap_coded`` and
+  ``stat_enc_stall``: refused and accepted WIN_CFG writes, WIN_CFG and
+  STAT_SNAP swept through bursts of deliveries and across a last coded beat,
+  and encoder stall counts per entry.
+
+Counter wrap at 2^32 and the STAT read wait states are not tested there. The
+first needs too many frames, and the bench has no command for the second.
+
 These cases found three faults of the RTL, which are fixed. An APB access
 phase held through reset completed after reset and wrote its register, so
 ``btn_csr`` now takes only a setup phase in reset. Behind a held egress a
