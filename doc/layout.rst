@@ -727,16 +727,16 @@ module.
        RAM banks share 6 of them)
      - 65,134
      - 247,518 per core
-     - 50 s, 0.23 GB
+     - 1 min 18 s, 0.24 GB
    * - ``btn_trx`` at Z = 4 less its two cores
      - 36
-     - 155,608 and 19 macros
-     - 228,520 and 45 macros
-     - 2 min 18 s, 0.43 GB
+     - 155,389 and 19 macros
+     - 228,232 and 45 macros
+     - 2 min 41 s, 0.42 GB
 
-The whole top holds 723,556 cells and 45 macros in all, counted from the
+The whole top holds 723,268 cells and 45 macros in all, counted from the
 instances of the joined netlist. The synthesis times were taken with the
-machine at a load of about 20 on eight cores.
+machine at a load of about 10 on eight cores.
 
 Results
 -------
@@ -750,12 +750,13 @@ Results
    * - Reset from X, whole TRX top with two cores at Z = 4, Icarus
      - passed. TVALID, TREADY, PREADY, PSLVERR and the interrupt were known
        on each of the 64 cycles after reset, with both TREADY high and the
-       rest low. Build 1 min 33 s at 7.0 GB, run 1 min 16 s at 2.9 GB
+       rest low. Build 59 s at 7.0 GB, run 59 s at 2.9 GB
      - ``make gl-reset``
    * - ``rates`` on the whole TRX top with two cores at Z = 4, Verilator
      - passed, with the same stimulus, ROB peak (25) and LLR buffer peak (16)
-       as on the RTL. Build 25 min from a clean directory at 3.5 GB at most,
-       on a machine at a load of 20 to 28: plan 48 s at 3.5 GB, the blocks
-       and the top 13 min 31 s at 2.3 GB, C++ compile 10 min 17 s. The test
-       took 27 s
+       as on the RTL. Build 13 min at 3.5 GB at most, with the compiler
+       cache of an earlier build: plan 40 s at 3.5 GB, the blocks and the
+       top 10 min 16 s at 2.3 GB, C++ compile 2 min 3 s. The test took
+       18 s. From a clean directory the build took 25 min, with 10 min 17 s
+       of C++, on a machine at a load of 20 to 28
      - ``make gl-test``

@@ -93,8 +93,6 @@ die.btn_core_read = 0 0 80 80
 core.btn_core_read = 5 5 75 75
 die.btn_core_lane = 0 0 60 60
 core.btn_core_lane = 5 5 55 55
-die.btn_core_own = 0 0 340 340
-core.btn_core_own = 5 5 335 335
 die.btn_enc_in = 0 0 100 100
 core.btn_enc_in = 5 5 95 95
 die.btn_enc_acc = 0 0 80 80
@@ -116,6 +114,13 @@ core.btn_ing = 20 20 140 140
 # dispatcher.
 die.btn_ctab_own = 0 0 390 390
 core.btn_ctab_own = 160 160 230 230
+
+# The core's own logic is 2,842 um2 of cells and six fakeram7_64x256 of
+# 1,556 um2 each. On a core that filled its 340 um die, global placement
+# spread the cells toward the pins on all four edges and diverged (GPL-0305),
+# so the cells and macros are kept in a 150 um core at the centre.
+die.btn_core_own = 0 0 340 340
+core.btn_core_own = 95 95 245 245
 
 # On a full core the load stage's flops spread along the die edges, and hold
 # repair in CTS stopped at its limit of 11,778 buffers (RSZ-0060). The cells

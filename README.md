@@ -134,8 +134,8 @@ customer's figures and are not adjusted to results.
 | Dispatcher and ROB at Z = 64 on their own after the load and result stages were added, RAMs on macros, ASAP7 slow corner, before placement | 2.5 ns | worst slack 791.1 ps (dispatcher, RX2), 834.8 ps (ROB, TRX). The free-unit sum arrives at 986.2 ps and the core choice tree at 964.4 ps | `make synth-units` |
 | Code table at Z = 64 on its own, RX2, RAMs on macros, ASAP7 slow corner, before placement | 2.5 ns | worst slack 825.1 ps, 102,465 cells, 12 macros | `make synth-units` |
 | Units at Z = 64 on their own (now with the parameters that each top gives them), RAMs on macros, ASAP7 slow corner, before placement: statistics, register block, encoder, governor, ingress, LLR buffer | 2.5 ns | worst slack 961.7 ps (statistics), 675.2 ps (registers), 396.7 ps (encoder), 1,138.5 ps (governor), 460.8 ps (ingress, TRX, 149,933 cells after one word register was removed; 158,445 before), 121.3 ps (LLR buffer, RX2, with the write addresses formed ahead of the port grant and the read addresses registered; -94.0 ps before the first change) | `make synth-units` |
-| Gate level: reset from X of the whole TRX top with two cores at Z = 4, hierarchical netlist from the flow (46 distinct modules below the top, 723,556 cells, 45 macros) in Icarus with the platform's cell models | every control output known when reset ends | TVALID, TREADY, PREADY, PSLVERR and the interrupt known on each of the 64 cycles after reset. Build 1 min 33 s at 7.0 GB, run 1 min 16 s | `make gl-reset` |
-| Gate level: one top-level test on the same netlist in Verilator, with the core, its repeated modules and the larger units as hierarchical blocks | `rates` passes | passed, with the same stimulus and figures as on the RTL (40 frames, ROB peak 25, LLR buffer peak 16). Build 25 min from a clean folder at 3.5 GB at most, on a machine at a load of 20 to 28 (plan 48 s, the hierarchical blocks and the top 13 min 31 s, C++ 10 min 17 s), `rates` 27 s | `make gl-test` |
+| Gate level: reset from X of the whole TRX top with two cores at Z = 4, hierarchical netlist from the flow (46 distinct modules below the top, 723,268 cells, 45 macros) in Icarus with the platform's cell models | every control output known when reset ends | TVALID, TREADY, PREADY, PSLVERR and the interrupt known on each of the 64 cycles after reset. Build 59 s at 7.0 GB, run 59 s | `make gl-reset` |
+| Gate level: one top-level test on the same netlist in Verilator, with the core, its repeated modules and the larger units as hierarchical blocks | `rates` passes | passed, with the same stimulus and figures as on the RTL (40 frames, ROB peak 25, LLR buffer peak 16). Build 13 min at 3.5 GB at most, with the compiler cache of an earlier build (plan 40 s, the hierarchical blocks and the top 10 min 16 s, C++ 2 min 3 s), `rates` 18 s. From a clean folder the build took 25 min on a machine at a load of 20 to 28 | `make gl-test` |
 | Layout unit by unit at Z = 16 from one config and SDC, ASAP7 WC and BC (see [doc/layout.rst](doc/layout.rst)) | every net routed, no DRC, no negative setup or hold slack | 19 of the 34 runs of `make pnr` passed with every net routed, no DRC and no negative slack: `btn_gov`, `btn_rob`, `btn_ctab_bank`, `btn_ctab_commit`, `btn_enc_in`, `btn_enc_acc`, `btn_enc_par`, `btn_enc_out` and `btn_enc_own`, and of the core `btn_core_col`, `btn_core_channel`, `btn_core_read`, `btn_core_lane`, `btn_cnu_check`, `btn_cnu_own`, `btn_core_turn`, `btn_core_unload`, `btn_core_map` and `btn_core_code` (figures in doc/layout.rst). Misses after two attempts: `btn_csr` (BC hold -5.8 ps) and `btn_lbuf` (BC hold -10.0 ps), both routed with no DRC before the hold margin was set, and `btn_stat` (DPL-0036 in CTS on both floorplans). `btn_ctab_own`: failed in pin placement, 6,235 ports on a 55 um die (PPL-0024), first attempt. `btn_disp`: no result yet from the second attempt. `btn_csr-rx2`: no result yet. `btn_core_stage`: first attempt failed in CTS at the hold buffer limit (RSZ-0060). Stopped in detailed routing to free memory, after CTS and global routing: `btn_ctab_mask`, `btn_disp-rx2`, `btn_ing` and `btn_stat-rx2`. Not run: `btn_ing-rx2`, `btn_lbuf-rx2`, `btn_rob-rx2` and `btn_core_own` | `make pnr` |
 
 ## Known issues
