@@ -335,7 +335,7 @@ three threads and the 25 ps margin.
      -
      -
      -
-     - stopped in detailed routing for memory, after CTS and global routing (WC setup 785.7 ps on the global route)
+     - stopped in detailed routing (second iteration, 3,490 violations, 9.9 GB on one thread) when the machine time ended, after CTS and global routing
    * - ``btn_ctab_commit``
      - 6,552
      - 0
@@ -353,7 +353,7 @@ three threads and the 25 ps margin.
      -
      -
      -
-     - failed in pin placement, 6,235 ports on a 55 um die (PPL-0024), first attempt
+     - second attempt, 390 um die with a 70 um core: in detailed routing (6.4 GB on one thread) when the machine time ended, after CTS and global routing. The first stopped in pin placement (PPL-0024)
    * - ``btn_enc_in``, die 100 um square
      - 7,753
      - 0
@@ -400,14 +400,14 @@ three threads and the 25 ps margin.
      - 1 h 31 min 57 s, 7.5 GB
      - passed
    * - ``btn_disp``, 140 um core in a 360 um die
-     - 13,320 after synthesis
+     - 16,349
      - 0
-     -
-     -
-     -
-     -
-     -
-     - no result yet from the second attempt
+     - 11.8 % of the 140 um core
+     - 763.1 / 34.9
+     - 1,216.7 / -1.0
+     - 0
+     - 20 min 27 s to global routing, then 1 h 13 min 29 s at 9.7 GB
+     - missed after two attempts, BC hold at an output port after routing
    * - ``btn_disp-rx2``, 140 um core in a 360 um die
      - 13,320 after synthesis
      - 0
@@ -461,7 +461,7 @@ three threads and the 25 ps margin.
      -
      -
      -
-     - no result yet
+     - not run on the current RTL
    * - ``btn_stat-rx2``, four macro columns
      - 26,942 after synthesis
      - 24
@@ -542,7 +542,7 @@ three threads and the 25 ps margin.
      -
      -
      -
-     - first attempt failed in CTS at the hold buffer limit (RSZ-0060)
+     - second attempt, 200 um core: passed CTS and global routing, and detailed routing on one thread was killed by the kernel for memory at 11.5 GB. The first failed in CTS at the hold buffer limit (RSZ-0060)
    * - ``btn_core_turn``
      - 573
      - 0
@@ -587,10 +587,11 @@ three threads and the 25 ps margin.
      -
      -
      -
-     - not run with the ports that evert.tcl makes
+     - first attempt diverged in global placement on a full core (GPL-0305). The run with a 150 um core at the centre has not been made
 
 Every routed run with the hold margin met hold at BC, by at least 6.8 ps
-(``btn_core_unload``). The attempts that did not pass were these:
+(``btn_core_unload``), except ``btn_disp``, which missed it by 1.0 ps at an
+output port. The attempts that did not pass were these:
 
 - ``btn_csr``: the first run, at 40 % with 1,140 pins on a 51 um die, was
   stopped after 50 minutes in pin access before global routing. The second
@@ -603,35 +604,46 @@ Every routed run with the hold margin met hold at BC, by at least 6.8 ps
 - ``btn_stat``: both runs stopped in CTS with no legal site for a clock
   buffer among the register files (DPL-0036), which the default macro
   placer had lined along the die edges. It is a miss after two attempts.
-  The four macro columns that the config now gives it passed CTS and
-  global routing in the RX2 build. No TRX run has been made with them.
+  A third run, with the four macro columns on a 110 x 200 um die, passed
+  CTS with 2,867 hold buffers and reached global routing when the machine
+  time ended, so the columns are what the unit needs.
 - ``btn_rob``: the first part was killed by the kernel for memory in
   detailed routing (10.8 GB) while the machine was shared. Detailed routing
-  was run again from its global route and passed at 14.2 GB.
+  was run again from its global route and passed at 14.2 GB. The layout was
+  made before the egress read was held for a beat in the read register,
+  which adds one OR gate to the read enable.
 - ``btn_disp``: the first run, with a core that filled a 340 um die,
   stopped in CTS at the hold buffer limit (RSZ-0060). Hold repair had
   inserted 5,382 buffers and left ``head_frame_r`` at -3.0 ps, on paths
   from its input ports.
-  The second, with the 140 um core at the centre, has no result yet.
+  The second, with the 140 um core at the centre, routed with no DRC and
+  missed hold at BC by 1.0 ps, on a path from a register straight to the
+  output port ``o_load_rows``. It is a miss after two attempts. Its first
+  detailed route was killed by the kernel for memory after 16 min 38 s,
+  and the run went on from its global route.
 - ``btn_ctab_own``: the first run stopped in pin placement, because the
   6,235 ports that ``evert.tcl`` makes did not fit the 2,248 pin slots of a
-  40 % die (PPL-0024). The config now gives it a 390 um die for the pins
-  with a 70 um core at its centre.
+  40 % die (PPL-0024). The second, on a 390 um die with a 70 um core at its
+  centre, passed CTS and global routing and was still in detailed routing
+  when the machine time ended.
+- ``btn_core_own``: the first run, with a core that filled its 340 um die,
+  diverged in global placement (GPL-0305), because its cells were drawn out
+  toward the pins on all four edges. The config now keeps its cells and
+  macros in a 150 um core at the centre.
 - ``btn_core_stage``: the first run, with a core that filled the die,
   stopped in CTS at the hold buffer limit after 11,778 buffers (RSZ-0060).
-  The run with the 200 um core at the centre has not been made.
+  The second, with the 200 um core at the centre, passed CTS and global
+  routing, and its detailed route was killed by the kernel for memory at
+  11.5 GB while other routes held the rest of the machine.
 - ``btn_ing``, ``btn_ctab_mask``, ``btn_disp-rx2`` and ``btn_stat-rx2``
   passed CTS and global routing and were stopped in detailed routing to
-  free memory for other runs. ``btn_ing`` had reached 15.4 GB.
+  free memory for other runs, or when the machine time ended. ``btn_ing``
+  had reached 15.4 GB.
+- ``btn_csr-rx2`` was stopped before routing to take up a change of the
+  register block, and has not been run again.
 
 Detailed routing of the larger units needs 7 to 15 GB with three threads,
-so those runs must take the machine one at a time. The router's memory grows
-with its threads, because every thread routes its own window with its own
-grid. On ``btn_core_map`` it routed to the same wire length, vias and
-violations after every iteration on one thread as on three, at a peak of
-1.21 GB instead of 1.64 GB and in 15 instead of 11 minutes. Detailed routing
-therefore runs on ``PNR_ROUTE_JOBS`` threads (1 by default) and every other
-step on three. The runs marked not run
+so those runs must take the machine one at a time. The runs marked not run
 have not been made for lack of machine time.
 
 Gate level

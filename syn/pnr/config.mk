@@ -229,10 +229,10 @@ export PLACE_DENSITY = $(or $(density.$(PNR_UNIT)),0.5)
 export HOLD_SLACK_MARGIN = 25
 
 # DETAILED ROUTING
-# Detailed routing runs on PNR_ROUTE_JOBS threads and every other step on
-# NUM_CORES, because its memory grows with the threads. On one thread
-# btn_core_map routed to the same 23,525 um and 53,091 vias as on three, with
-# the same violations after every iteration, at a peak of 1.21 GB instead of
-# 1.64 GB. It took 15 instead of 11 minutes on a loaded machine.
-PNR_ROUTE_JOBS ?= 1
+# Detailed routing can run on fewer threads than the other steps
+# (PNR_ROUTE_JOBS), because each thread holds a routing grid of its own. On
+# one thread btn_core_map routed to the same result as on three at 1.21 GB
+# instead of 1.64 GB. The larger units saved little, so three stay the
+# default.
+PNR_ROUTE_JOBS ?= 3
 do-5_2_route: override NUM_CORES = $(PNR_ROUTE_JOBS)

@@ -130,13 +130,13 @@ customer's figures and are not adjusted to results.
 | Formal proofs at Z = 4: ROB order and release, dispatcher order and bank use, code-table bank safety and commit landing, core completion bound, LLR buffer order and slot ownership (4 slots), ingress header references, slot takes, word order and frame completion (4 slots), encoder frame order and bank release (2 codes), no lost statistics update (4 entries), register block error counters and STAT read wait states (with the statistics unit at the product size); at the product size: governor limit range, step entry and return to 8, statistics event capture, snapshot interval and windowed mean | proved, every run decided | 20 of 20 proved (k-induction or PDR) within a `.ci/run`, the core completion bound counted from a frame's entry into its slot, with the load-stage and result-stage waits. Run alone with `-j2` at a load average near 20: 9 min 12 s, 1,044 s of proof time, of which the ingress, governor and encoder runs took 57 s | `make formal` |
 | Code coverage of the RTL: the line and branch totals that `verilator_coverage` prints for the points of `rtl/` after the exclusions of `dv/coverage/exclusions.txt`, each source point counted once over the Z = 16 top-level and unit runs | 90% of lines and of branches, every cover point of the test plan | 601 of 601 line points, 816 of 816 branch points (100%), 29 of 29 cover points hit, within a `.ci/run` | `make coverage` |
 | Mutants in CI, 46 planted one-line faults: the 30 first drawn (three of them replaced after their lines were removed), 3 for the encoder, 3 for the statistics, 4 for the governor and 6 for the load and result stages, the dispatcher and the ROB unload. Each row runs against the smallest bench that catches it | every fault caught, proved equivalent or waived with a reason | 44 caught, row 25 proved equivalent by eqy on `btn_core_lane` alone, row 34 waived (not visible at the ports). 46 rows in 939 s within a `.ci/run` on two CPUs | `make mutants` |
-| CI cost: `.ci/run` (lint, test, elab, formal, mutants and coverage) on a clean clone with an empty HOME | under 100 CPU minutes with every check kept | 86.7 CPU minutes (4,860 s user, 341 s system) and 43 min 34 s of wall time on two CPUs (`taskset -c 6,7`, so `make ci` at -j2), with layout runs on the other CPUs. The top-level suite took 43.6 CPU minutes, the mutants 24.6, the proofs 4.5, the encoder bench 4.0 and the core bench 3.9. On four CPUs (`taskset -c 2-5`, -j4) the same tree took 89.4 CPU minutes and 25 min 22 s. After the mutant baselines were made the same simulators as the unit coverage builds, seven mutant rows (6, 12, 13, 18, 31, 32 and 34) with their baselines took 5.7 CPU minutes against 9.3 before (`dv/mutants/mutate.py run --only`, two CPUs shared with other jobs). The whole of `.ci/run` has not been timed again since that change | `.ci/run` |
+| CI cost: `.ci/run` (lint, test, elab, formal, mutants and coverage) on a clean clone with an empty HOME | half an hour, the requirements' aim, with every check kept | missed. 1 h 0 min 1 s of wall time and 104.2 CPU minutes (5,744 s user, 509 s system) on two CPUs (`taskset -c 6,7`, so `make ci` at -j2), with layout runs and simulations on the other six CPUs at a load of 10 to 14. An earlier tree, before the stress cases and the proofs added since, took 43 min 34 s and 86.7 CPU minutes on two CPUs of a less loaded machine, and 25 min 22 s on four CPUs. The top-level suite is about half of the CPU time and the mutants about a quarter. The mutant baselines are now the same simulators as the unit coverage builds, which took seven mutant rows with their baselines from 9.3 to 5.7 CPU minutes (`dv/mutants/mutate.py run --only`, two CPUs shared with other jobs) | `.ci/run` |
 | Dispatcher and ROB at Z = 64 on their own after the load and result stages were added, RAMs on macros, ASAP7 slow corner, before placement | 2.5 ns | worst slack 791.1 ps (dispatcher, RX2), 834.8 ps (ROB, TRX). The free-unit sum arrives at 986.2 ps and the core choice tree at 964.4 ps | `make synth-units` |
 | Code table at Z = 64 on its own, RX2, RAMs on macros, ASAP7 slow corner, before placement | 2.5 ns | worst slack 825.1 ps, 102,465 cells, 12 macros | `make synth-units` |
 | Units at Z = 64 on their own (now with the parameters that each top gives them), RAMs on macros, ASAP7 slow corner, before placement: statistics, register block, encoder, governor, ingress, LLR buffer | 2.5 ns | worst slack 961.7 ps (statistics), 675.2 ps (registers), 396.7 ps (encoder), 1,138.5 ps (governor), 460.8 ps (ingress, TRX, 149,933 cells after one word register was removed; 158,445 before), 121.3 ps (LLR buffer, RX2, with the write addresses formed ahead of the port grant and the read addresses registered; -94.0 ps before the first change) | `make synth-units` |
 | Gate level: reset from X of the whole TRX top with two cores at Z = 4, hierarchical netlist from the flow (46 distinct modules below the top, 723,268 cells, 45 macros) in Icarus with the platform's cell models | every control output known when reset ends | TVALID, TREADY, PREADY, PSLVERR and the interrupt known on each of the 64 cycles after reset. Build 59 s at 7.0 GB, run 59 s | `make gl-reset` |
 | Gate level: one top-level test on the same netlist in Verilator, with the core, its repeated modules and the larger units as hierarchical blocks | `rates` passes | passed, with the same stimulus and figures as on the RTL (40 frames, ROB peak 25, LLR buffer peak 16). Build 13 min at 3.5 GB at most, with the compiler cache of an earlier build (plan 40 s, the hierarchical blocks and the top 10 min 16 s, C++ 2 min 3 s), `rates` 18 s. From a clean folder the build took 25 min on a machine at a load of 20 to 28 | `make gl-test` |
-| Layout unit by unit at Z = 16 from one config and SDC, ASAP7 WC and BC (see [doc/layout.rst](doc/layout.rst)) | every net routed, no DRC, no negative setup or hold slack | 19 of the 34 runs of `make pnr` passed with every net routed, no DRC and no negative slack: `btn_gov`, `btn_rob`, `btn_ctab_bank`, `btn_ctab_commit`, `btn_enc_in`, `btn_enc_acc`, `btn_enc_par`, `btn_enc_out` and `btn_enc_own`, and of the core `btn_core_col`, `btn_core_channel`, `btn_core_read`, `btn_core_lane`, `btn_cnu_check`, `btn_cnu_own`, `btn_core_turn`, `btn_core_unload`, `btn_core_map` and `btn_core_code` (figures in doc/layout.rst). Misses after two attempts: `btn_csr` (BC hold -5.8 ps) and `btn_lbuf` (BC hold -10.0 ps), both routed with no DRC before the hold margin was set, and `btn_stat` (DPL-0036 in CTS on both floorplans). `btn_ctab_own`: failed in pin placement, 6,235 ports on a 55 um die (PPL-0024), first attempt. `btn_disp`: no result yet from the second attempt. `btn_csr-rx2`: no result yet. `btn_core_stage`: first attempt failed in CTS at the hold buffer limit (RSZ-0060). Stopped in detailed routing to free memory, after CTS and global routing: `btn_ctab_mask`, `btn_disp-rx2`, `btn_ing` and `btn_stat-rx2`. Not run: `btn_ing-rx2`, `btn_lbuf-rx2`, `btn_rob-rx2` and `btn_core_own` | `make pnr` |
+| Layout unit by unit at Z = 16 from one config and SDC, ASAP7 WC and BC (see [doc/layout.rst](doc/layout.rst)) | every net routed, no DRC, no negative setup or hold slack | 19 of the 34 runs of `make pnr` passed with every net routed, no DRC and no negative slack: `btn_gov`, `btn_rob`, `btn_ctab_bank`, `btn_ctab_commit`, `btn_enc_in`, `btn_enc_acc`, `btn_enc_par`, `btn_enc_out` and `btn_enc_own`, and of the core `btn_core_col`, `btn_core_channel`, `btn_core_read`, `btn_core_lane`, `btn_cnu_check`, `btn_cnu_own`, `btn_core_turn`, `btn_core_unload`, `btn_core_map` and `btn_core_code` (figures in doc/layout.rst). Misses after two attempts: `btn_csr` (BC hold -5.8 ps) and `btn_lbuf` (BC hold -10.0 ps), both routed with no DRC before the hold margin was set, `btn_disp` (BC hold -1.0 ps at an output port, routed with no DRC) and `btn_stat` (DPL-0036 in CTS on both floorplans, a third floorplan passed CTS). `btn_ctab_own`: second attempt, 390 um die with a 70 um core: in detailed routing (6.4 GB on one thread) when the machine time ended, after CTS and global routing. The first stopped in pin placement (PPL-0024). `btn_core_stage`: second attempt, 200 um core: passed CTS and global routing, and detailed routing on one thread was killed by the kernel for memory at 11.5 GB. The first failed in CTS at the hold buffer limit (RSZ-0060). `btn_core_own`: first attempt diverged in global placement on a full core (GPL-0305). The run with a 150 um core at the centre has not been made. Stopped in detailed routing to free memory or when the machine time ended, after CTS and global routing: `btn_ctab_mask`, `btn_disp-rx2`, `btn_ing` and `btn_stat-rx2`. Not run: `btn_ing-rx2`, `btn_lbuf-rx2`, `btn_csr-rx2` and `btn_rob-rx2` | `make pnr` |
 
 ## Known issues
 
@@ -148,8 +148,9 @@ Features not built yet:
   `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`. The code table, the
   encoder and the check-node unit are past 40,000 cells too and are laid out
   as their parts and their own logic. 19 of the 34 runs have passed.
-  `btn_csr`, `btn_lbuf` and `btn_stat` are misses after two attempts each,
-  and 12 runs have no result yet, most of them because a
+  `btn_csr`, `btn_lbuf`, `btn_disp` and `btn_stat` are misses after two
+  attempts each,
+  and 11 runs have no result yet, most of them because a
   detailed route of the larger units needs 7 to 15 GB and must take the
   machine alone. See [doc/layout.rst](doc/layout.rst).
 - The runs of a unit's own logic turn its parts' pins into ports
@@ -187,6 +188,10 @@ Weaknesses of the slot turnover:
 
 Targets missed or not measured:
 
+- `.ci/run` takes 43 to 60 minutes on two CPUs, against the aim of half an
+  hour. Most of it is the top-level suite (Verilator builds of four
+  configurations and about 170 runs) and the mutant builds. We found no
+  setting that shortens them without weakening a check.
 - The timing figures at Z = 64 are before placement. The worst paths of
   both tops are now the ingress write addresses into the LLR buffer's 40
   tiles, each driven by one cell without a buffer tree, which only
