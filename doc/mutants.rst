@@ -75,7 +75,9 @@ row whose line is gone is replaced by a draw of one row of the same kind
 a fix changed its line, and row 31 took its place. Row 8 left when the
 dispatcher was rebuilt for the dispatch policy, and row 38 took its place.
 Row 27 left when the ROB's unload starts were pipelined, and row 39 (seed 27)
-took its place.
+took its place. Row 6 left when a code-table access set up in the last reset
+cycle began to raise its request in reset, and row 50 (seed 6) took its
+place. It runs on the register block bench, which catches it.
 
 Each drawn line gets the first operator of this list that matches it, on its
 first match that reads a signal. Matches inside a range select or inside a
