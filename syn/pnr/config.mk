@@ -226,7 +226,21 @@ export PLACE_DENSITY = $(or $(density.$(PNR_UNIT)),0.5)
 # Hold is repaired to 25 ps past zero in CTS and after global routing. The
 # register block and the LLR buffer met hold on the global route estimate
 # and then missed it at BC by 5.8 and 10.0 ps on the routed parasitics.
-export HOLD_SLACK_MARGIN = 25
+# The dispatcher missed hold at BC by 1.0 ps with the 25 ps margin, on a
+# path from a register straight to the output port o_load_rows that runs
+# from the 140 um core to the die edge: the routed parasitics gave that path
+# 26 ps less delay than the global route estimate that the repair used. The
+# dispatcher therefore repairs to 60 ps.
+hold_margin.btn_disp = 60
+export HOLD_SLACK_MARGIN = $(or $(hold_margin.$(PNR_UNIT)),25)
+
+# Hold buffers may reach 50 % of the instances (syn/pnr/repair.tcl), since
+# at the default 20 % the register block stopped in CTS with hold met to
+# 0 ps but not to the margin, and the LLR buffer with -21.6 ps left at the
+# write data pins of its macros (RSZ-0060).
+export PNR_HOLD_BUFFER_PERCENT = 50
+export PRE_CTS_TCL = $(PNR_CONFIG_DIR)/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_CONFIG_DIR)/repair.tcl
 
 # DETAILED ROUTING
 # Detailed routing can run on fewer threads than the other steps
