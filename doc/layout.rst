@@ -57,6 +57,29 @@ the routed design. Every run since then repairs hold to a margin of 25 ps
 (``HOLD_SLACK_MARGIN`` in the config). The margin is a setting of the
 repair, not a constraint, so the report still checks hold against zero.
 
+With the margin, the register block and the LLR buffer stopped in CTS at the
+repair's buffer limit (RSZ-0060), which is 20 % of the design's instances by
+default. The register block had hold met to 0 ps after 2,053 buffers but not
+to the margin, and the LLR buffer had -21.6 ps left at the write data pins of
+its macros after 2,706. Every registered output needs about 70 ps of delay
+at BC, for the 50 ps hold at the receiver that the minimum output delay
+gives and the 20 ps uncertainty, so units with many registered outputs or
+macro inputs reach the limit. The flow's repair helper takes no setting for
+the limit, so ``syn/pnr/repair.tcl`` wraps it before CTS and before global
+routing (``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``) and passes
+``-max_buffer_percent 50`` (``PNR_HOLD_BUFFER_PERCENT``). The register block
+then used 2,447 hold buffers in CTS and the LLR buffer 3,945. The runs
+that passed before the limit was raised stayed below it, and the repair
+does the same below the limit, so they were not run again.
+
+The dispatcher repairs to a margin of 60 ps (``hold_margin.btn_disp``). With
+25 ps it missed hold at BC by 1.0 ps after routing, on the path from the
+register ``load_rows_r`` straight to the output port ``o_load_rows``. That
+path has no logic: a flop's clock-to-output delay, the hold buffers and the
+wire from the 140 um core at the die's centre to a pin on its edge, about
+110 um away. The routed parasitics gave it 26 ps less delay than the global
+route estimate on which the repair had met the 25 ps margin.
+
 Floorplans
 ----------
 
@@ -268,7 +291,11 @@ file. Slack is the worst over all paths at the corner, in ps. For a run that
 did not reach the end, the cells are those after synthesis and the
 utilization is the one the config sets. The two ``btn_csr`` runs and the two
 ``btn_lbuf`` runs used four threads and no hold margin, and the later runs
-three threads and the 25 ps margin.
+three threads and the 25 ps margin. The runs of ``btn_csr``, ``btn_lbuf``,
+``btn_disp``, ``btn_stat`` and ``btn_csr-rx2`` that are given with the
+hold buffer limit of 50 % were made on a machine that ran at most three
+layouts at once and no other jobs, with four threads (two for
+``btn_csr-rx2``).
 
 .. list-table::
    :header-rows: 1
@@ -292,23 +319,23 @@ three threads and the 25 ps margin.
      - 5 min 3 s, 1.3 GB
      - passed
    * - ``btn_csr``, die 90 um square
-     - 9,939
+     - 11,686
      - 0
-     - 19 %
-     - 798.9 / 54.8
-     - 1,122.5 / -5.8
+     - 20.8 %
+     - 599.5 / 55.8
+     - 1,043.2 / 18.1
      - 0
-     - 52 min 3 s, 5.6 GB
-     - missed after two attempts, BC hold after routing, without the hold margin
-   * - ``btn_stat``, 30 %, density 0.45
-     - 25,559 after synthesis
+     - 15 min 31 s from CTS on, 5.4 GB, after 1 min 31 s to placement in the stopped third attempt
+     - passed on the fourth attempt, with the 25 ps margin and the hold buffer limit of 50 %
+   * - ``btn_stat``, four macro columns on a 110 x 200 um die
+     - 29,455
      - 24
-     - 30 % (set)
-     -
-     -
-     -
-     - 15 min 56 s, 0.8 GB
-     - missed after two attempts, no legal site for four clock buffers in CTS (DPL-0036)
+     - 50.3 %
+     - 717.8 / 36.6
+     - 1,326.0 / 14.0
+     - 0
+     - 53 min 48 s, 11.0 GB
+     - passed on the fourth attempt
    * - ``btn_rob``, four macro columns
      - 34,053
      - 12
@@ -400,14 +427,14 @@ three threads and the 25 ps margin.
      - 1 h 31 min 57 s, 7.5 GB
      - passed
    * - ``btn_disp``, 140 um core in a 360 um die
-     - 16,349
+     - 25,557
      - 0
-     - 11.8 % of the 140 um core
-     - 763.1 / 34.9
-     - 1,216.7 / -1.0
+     - 15.3 % of the 140 um core
+     - 757.5 / 77.4
+     - 1,275.3 / 15.5
      - 0
-     - 20 min 27 s to global routing, then 1 h 13 min 29 s at 9.7 GB
-     - missed after two attempts, BC hold at an output port after routing
+     - 54 min 53 s, 10.2 GB
+     - passed on the third attempt, with the 60 ps margin (8,046 hold buffers in CTS, 1,294 after global routing)
    * - ``btn_disp-rx2``, 140 um core in a 360 um die
      - 13,320 after synthesis
      - 0
@@ -436,14 +463,14 @@ three threads and the 25 ps margin.
      -
      - not run
    * - ``btn_lbuf``, four macro columns
-     - 11,432
+     - 14,043
      - 20
-     - 22 %
-     - 1,011.9 / 44.0
-     - 1,505.0 / -10.0
+     - 22.5 %
+     - 1,066.7 / 79.6
+     - 1,501.5 / 13.5
      - 0
-     - 48 min 45 s, 13.3 GB
-     - missed after two attempts, BC hold after routing, without the hold margin
+     - 23 min 2 s from CTS on, 11.6 GB, after 1 min 53 s to placement in the stopped third attempt
+     - passed on the fourth attempt, with the 25 ps margin and the hold buffer limit of 50 %
    * - ``btn_lbuf-rx2``, four macro columns
      - 8,066 after synthesis
      - 20
@@ -454,14 +481,14 @@ three threads and the 25 ps margin.
      -
      - not run
    * - ``btn_csr-rx2``, die 90 um square
-     - 8,567 after synthesis
+     - 11,490
      - 0
-     -
-     -
-     -
-     -
-     -
-     - not run on the current RTL
+     - 20.6 %
+     - 776.3 / 53.5
+     - 1,136.3 / 15.1
+     - 0
+     - 18 min 33 s, 5.2 GB
+     - passed
    * - ``btn_stat-rx2``, four macro columns
      - 26,942 after synthesis
      - 24
@@ -590,23 +617,30 @@ three threads and the 25 ps margin.
      - first attempt diverged in global placement on a full core (GPL-0305). The run with a 150 um core at the centre has not been made
 
 Every routed run with the hold margin met hold at BC, by at least 6.8 ps
-(``btn_core_unload``), except ``btn_disp``, which missed it by 1.0 ps at an
-output port. The attempts that did not pass were these:
+(``btn_core_unload``), except the second ``btn_disp`` run, which missed it
+by 1.0 ps at an output port. The attempts that did not pass were these:
 
 - ``btn_csr``: the first run, at 40 % with 1,140 pins on a 51 um die, was
   stopped after 50 minutes in pin access before global routing. The second
-  routed with no DRC and missed hold at BC by 5.8 ps, before the hold margin
-  was set. It is a miss after two attempts.
+  routed with no DRC and missed hold at BC by 5.8 ps (WC 798.9 / 54.8, BC
+  1,122.5 / -5.8, 9,939 cells), before the hold margin was set. The third,
+  with the margin, stopped in CTS at the hold buffer limit of 20 %
+  (RSZ-0060) with hold met to 0 ps. The fourth, with the limit at 50 %,
+  went on from the third's placement and passed.
 - ``btn_lbuf``: the first run, with the macros in two columns, stopped in
   CTS at the hold buffer limit (RSZ-0060). The second, with four columns,
-  routed with no DRC and missed hold at BC by 10.0 ps, before the hold
-  margin was set. It is a miss after two attempts.
+  routed with no DRC and missed hold at BC by 10.0 ps (WC 1,011.9 / 44.0,
+  BC 1,505.0 / -10.0, 11,432 cells), before the hold margin was set. The
+  third, with the margin, stopped in CTS at the limit of 20 % with -21.6 ps
+  left at the macros' write data pins. The fourth, with the limit at 50 %,
+  went on from the third's placement and passed.
 - ``btn_stat``: both runs stopped in CTS with no legal site for a clock
   buffer among the register files (DPL-0036), which the default macro
   placer had lined along the die edges. It is a miss after two attempts.
   A third run, with the four macro columns on a 110 x 200 um die, passed
   CTS with 2,867 hold buffers and reached global routing when the machine
-  time ended, so the columns are what the unit needs.
+  time ended. The fourth, on the same floorplan with the hold buffer limit
+  of 50 %, passed.
 - ``btn_rob``: the first part was killed by the kernel for memory in
   detailed routing (10.8 GB) while the machine was shared. Detailed routing
   was run again from its global route and passed at 14.2 GB. The layout was
@@ -618,9 +652,10 @@ output port. The attempts that did not pass were these:
   from its input ports.
   The second, with the 140 um core at the centre, routed with no DRC and
   missed hold at BC by 1.0 ps, on a path from a register straight to the
-  output port ``o_load_rows``. It is a miss after two attempts. Its first
-  detailed route was killed by the kernel for memory after 16 min 38 s,
-  and the run went on from its global route.
+  output port ``o_load_rows`` (16,349 cells, WC 763.1 / 34.9, BC
+  1,216.7 / -1.0). Its first detailed route was killed by the kernel for
+  memory after 16 min 38 s, and the run went on from its global route. The
+  third, with the 60 ps margin and the hold buffer limit of 50 %, passed.
 - ``btn_ctab_own``: the first run stopped in pin placement, because the
   6,235 ports that ``evert.tcl`` makes did not fit the 2,248 pin slots of a
   40 % die (PPL-0024). The second, on a 390 um die with a 70 um core at its
