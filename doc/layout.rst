@@ -634,9 +634,9 @@ by 1.0 ps at an output port. The attempts that did not pass were these:
   third, with the margin, stopped in CTS at the limit of 20 % with -21.6 ps
   left at the macros' write data pins. The fourth, with the limit at 50 %,
   went on from the third's placement and passed.
-- ``btn_stat``: both runs stopped in CTS with no legal site for a clock
-  buffer among the register files (DPL-0036), which the default macro
-  placer had lined along the die edges. It is a miss after two attempts.
+- ``btn_stat``: the first two runs stopped in CTS with no legal site for a
+  clock buffer among the register files (DPL-0036), which the default macro
+  placer had lined along the die edges.
   A third run, with the four macro columns on a 110 x 200 um die, passed
   CTS with 2,867 hold buffers and reached global routing when the machine
   time ended. The fourth, on the same floorplan with the hold buffer limit
