@@ -436,14 +436,14 @@ layouts at once and no other jobs, with four threads (two for
      - 54 min 53 s, 10.2 GB
      - passed on the third attempt, with the 60 ps margin (8,046 hold buffers in CTS, 1,294 after global routing)
    * - ``btn_disp-rx2``, 140 um core in a 360 um die
-     - 13,320 after synthesis
+     - 27,642
      - 0
-     -
-     -
-     -
-     -
-     -
-     - stopped in detailed routing to free memory for other runs, after CTS and global routing
+     - 16.5 % of the 140 um core
+     - 870.6 / 48.8
+     - 1,260.8 / 19.7
+     - 0
+     - 50 min 35 s, 10.4 GB
+     - passed on the second attempt, with the 60 ps margin and the hold buffer limit of 50 %
    * - ``btn_ing``, die 160 um square
      - 35,478 after synthesis
      - 0
@@ -670,7 +670,10 @@ by 1.0 ps at an output port. The attempts that did not pass were these:
   The second, with the 200 um core at the centre, passed CTS and global
   routing, and its detailed route was killed by the kernel for memory at
   11.5 GB while other routes held the rest of the machine.
-- ``btn_ing``, ``btn_ctab_mask``, ``btn_disp-rx2`` and ``btn_stat-rx2``
+- ``btn_disp-rx2``: the first run passed CTS and global routing and was
+  stopped in detailed routing to free memory for other runs. The second,
+  with the 60 ps margin and the hold buffer limit of 50 %, passed.
+- ``btn_ing``, ``btn_ctab_mask`` and ``btn_stat-rx2``
   passed CTS and global routing and were stopped in detailed routing to
   free memory for other runs, or when the machine time ended. ``btn_ing``
   had reached 15.4 GB.
