@@ -355,14 +355,14 @@ layouts at once and no other jobs, with four threads (two for
      - 44 min 52 s, 7.7 GB
      - passed
    * - ``btn_ctab_mask``
-     - 33,138 after synthesis
+     - 31,923
      - 0
-     - 40 % (set)
-     -
-     -
-     -
-     -
-     - stopped in detailed routing (second iteration, 3,490 violations, 9.9 GB on one thread) when the machine time ended, after CTS and global routing
+     - 40.4 %
+     - 809.9 / 78.3
+     - 1,378.6 / 11.8
+     - 0
+     - 48 min 24 s, 10.2 GB
+     - passed on the second attempt
    * - ``btn_ctab_commit``
      - 6,552
      - 0
@@ -372,15 +372,15 @@ layouts at once and no other jobs, with four threads (two for
      - 0
      - 1 h 0 min 51 s, 2.4 GB
      - passed
-   * - ``btn_ctab_own``
-     - 10,194 after synthesis
+   * - ``btn_ctab_own``, 70 um core in a 390 um die
+     - 14,817
      - 0
-     - 40 % (set)
-     -
-     -
-     -
-     -
-     - second attempt, 390 um die with a 70 um core: in detailed routing (6.4 GB on one thread) when the machine time ended, after CTS and global routing. The first stopped in pin placement (PPL-0024)
+     - 38.2 % of the 70 um core
+     - 533.7 / 77.3
+     - 877.0 / 3.4
+     - 0
+     - 1 h 29 min 29 s, of which detailed routing was held stopped for 15 min 36 s while memory was short, 9.2 GB
+     - passed on the third attempt
    * - ``btn_enc_in``, die 100 um square
      - 7,753
      - 0
@@ -472,14 +472,14 @@ layouts at once and no other jobs, with four threads (two for
      - 23 min 2 s from CTS on, 11.6 GB, after 1 min 53 s to placement in the stopped third attempt
      - passed on the fourth attempt, with the 25 ps margin and the hold buffer limit of 50 %
    * - ``btn_lbuf-rx2``, four macro columns
-     - 8,066 after synthesis
+     - 15,560
      - 20
-     -
-     -
-     -
-     -
-     -
-     - not run
+     - 23.1 %
+     - 822.6 / 80.3
+     - 1,311.0 / 17.1
+     - 0
+     - 27 min 55 s over its steps, 11.9 GB, after a first detailed route that the kernel killed for memory after 9 min 48 s
+     - passed
    * - ``btn_csr-rx2``, die 90 um square
      - 11,490
      - 0
@@ -660,7 +660,10 @@ by 1.0 ps at an output port. The attempts that did not pass were these:
   6,235 ports that ``evert.tcl`` makes did not fit the 2,248 pin slots of a
   40 % die (PPL-0024). The second, on a 390 um die with a 70 um core at its
   centre, passed CTS and global routing and was still in detailed routing
-  when the machine time ended.
+  when the machine time ended. The third, on the same floorplan with the
+  hold buffer limit of 50 %, passed.
+- ``btn_ctab_mask``: the first run passed CTS and global routing and was
+  still in detailed routing when the machine time ended. The second passed.
 - ``btn_core_own``: the first run, with a core that filled its 340 um die,
   diverged in global placement (GPL-0305), because its cells were drawn out
   toward the pins on all four edges. The config now keeps its cells and
@@ -673,7 +676,7 @@ by 1.0 ps at an output port. The attempts that did not pass were these:
 - ``btn_disp-rx2``: the first run passed CTS and global routing and was
   stopped in detailed routing to free memory for other runs. The second,
   with the 60 ps margin and the hold buffer limit of 50 %, passed.
-- ``btn_ing``, ``btn_ctab_mask`` and ``btn_stat-rx2``
+- ``btn_ing`` and ``btn_stat-rx2``
   passed CTS and global routing and were stopped in detailed routing to
   free memory for other runs, or when the machine time ended. ``btn_ing``
   had reached 15.4 GB.

@@ -117,10 +117,14 @@ core.btn_ctab_own = 160 160 230 230
 
 # The core's own logic is 2,842 um2 of cells and six fakeram7_64x256 of
 # 1,556 um2 each. On a core that filled its 340 um die, global placement
-# spread the cells toward the pins on all four edges and diverged (GPL-0305),
-# so the cells and macros are kept in a 150 um core at the centre.
+# spread the cells toward the pins on all four edges and diverged (GPL-0305).
+# In a 150 um core at the centre the default macro placer left no room for
+# 189 port buffers and resizer buffers (DPL-0036). The cells and macros are
+# kept in a 190 um core at the centre, with the macros stood in the columns
+# of a code-table bank, which has the same six.
 die.btn_core_own = 0 0 340 340
-core.btn_core_own = 95 95 245 245
+core.btn_core_own = 75 75 265 265
+macros.btn_core_own = $(PNR_CONFIG_DIR)/macros.tcl
 
 # On a full core the load stage's flops spread along the die edges, and hold
 # repair in CTS stopped at its limit of 11,778 buffers (RSZ-0060). The cells
