@@ -121,11 +121,10 @@ A run with macros uses a 2 um macro halo.
        buffers into the gaps. The ROB's 12 ``fakeregfile_128x64`` are stood
        in the columns of the LLR buffer from its first run.
    * - ``btn_core_unload``, ``btn_core_col``, ``btn_core_read``,
-       ``btn_core_lane``, ``btn_enc_in``, ``btn_enc_acc``, ``btn_ing``,
-       ``btn_core_own``
-     - die 140, 90, 80, 60, 100, 80, 160 and 340 um square. The ingress
+       ``btn_core_lane``, ``btn_enc_in``, ``btn_enc_acc``, ``btn_ing``
+     - die 140, 90, 80, 60, 100, 80 and 160 um square. The ingress
        cells sit in a 120 um core at the centre of its die
-     - Their 1,628, 1,412, 1,293, 907, 1,555, 1,049, 2,510 (TRX) and 5,351
+     - Their 1,628, 1,412, 1,293, 907, 1,555, 1,049 and 2,510 (TRX)
        pins would take more than 40 % of the edge slots (about ten a micron
        of edge) of a 40 % die, up to 85 % for the column. The register block
        routed at 31 %, and its pin access did not finish at 53 %. On a full
@@ -146,6 +145,13 @@ A run with macros uses a 2 um macro halo.
      - die 200 x 120 um, macros in three columns (``syn/pnr/macros.tcl``)
      - Its six ``fakeram7_64x256`` are stood like the register files of the
        ROB.
+   * - ``btn_core_own``
+     - die 340 um square for its 5,351 pins, core a 190 um square at its
+       centre, macros in three columns (``syn/pnr/macros.tcl``)
+     - On a full core global placement diverged (GPL-0305), and in a 150 um
+       core the default macro placer left 189 buffers without a site
+       (DPL-0036). Its six ``fakeram7_64x256`` are stood as in a code-table
+       bank.
    * - ``btn_lbuf``
      - die 180 x 170 um, macros in four columns (``syn/pnr/macros.tcl``)
      - The 20 ``fakeregfile_64x64`` macros carry a 640-bit write bus and a
@@ -606,15 +612,15 @@ layouts at once and no other jobs, with four threads (two for
      - 0
      - 4 min 48 s, 1.3 GB
      - passed
-   * - ``btn_core_own``, die 340 um square
-     - 15,686 after synthesis
+   * - ``btn_core_own``, 190 um core in a 340 um die, three macro columns
+     - 24,768
      - 6
-     -
-     -
-     -
-     -
-     -
-     - first attempt diverged in global placement on a full core (GPL-0305). The run with a 150 um core at the centre has not been made
+     - 34.7 % of the 190 um core
+     - 836.6 / 54.8
+     - 1,186.3 / 2.6
+     - 0
+     - 1 h 59 min 28 s, of which detailed routing was held stopped for 15 min 36 s while memory was short, 12.5 GB on two threads
+     - passed on the third attempt
 
 Every routed run with the hold margin met hold at BC, by at least 6.8 ps
 (``btn_core_unload``), except the second ``btn_disp`` run, which missed it
@@ -666,8 +672,11 @@ by 1.0 ps at an output port. The attempts that did not pass were these:
   still in detailed routing when the machine time ended. The second passed.
 - ``btn_core_own``: the first run, with a core that filled its 340 um die,
   diverged in global placement (GPL-0305), because its cells were drawn out
-  toward the pins on all four edges. The config now keeps its cells and
-  macros in a 150 um core at the centre.
+  toward the pins on all four edges. The second, with a 150 um core at the
+  centre and the default macro placer, stopped in detailed placement
+  (DPL-0036) with 189 port and resizer buffers that found no site. The
+  third, with a 190 um core and its six macros stood in the columns of
+  ``syn/pnr/macros.tcl`` as in a code-table bank, passed.
 - ``btn_core_stage``: the first run, with a core that filled the die,
   stopped in CTS at the hold buffer limit after 11,778 buffers (RSZ-0060).
   The second, with the 200 um core at the centre, passed CTS and global
