@@ -301,7 +301,12 @@ three threads and the 25 ps margin. The runs of ``btn_csr``, ``btn_lbuf``,
 ``btn_disp``, ``btn_stat`` and ``btn_csr-rx2`` that are given with the
 hold buffer limit of 50 % were made on a machine that ran at most three
 layouts at once and no other jobs, with four threads (two for
-``btn_csr-rx2``).
+``btn_csr-rx2``). ``btn_disp-rx2``, ``btn_lbuf-rx2``, ``btn_stat-rx2``,
+``btn_ctab_mask``, ``btn_ctab_own`` and ``btn_core_own`` ran up to three at
+once with three threads each (two for ``btn_core_own``), and for part of the
+time beside a CI run on two CPUs. When memory ran short, a detailed route was
+held stopped until another had finished, and the row says so where it
+happened.
 
 .. list-table::
    :header-rows: 1
