@@ -501,14 +501,14 @@ happened.
      - 18 min 33 s, 5.2 GB
      - passed
    * - ``btn_stat-rx2``, four macro columns
-     - 26,942 after synthesis
+     - 31,368
      - 24
-     -
-     -
-     -
-     -
-     -
-     - stopped in detailed routing at 10.6 GB to free memory, after CTS and global routing (WC setup 625.7 ps, hold 25.0 ps on the global route)
+     - 51.5 %
+     - 756.9 / 34.0
+     - 1,360.3 / 14.3
+     - 0
+     - 53 min 45 s over its steps, 11.1 GB, after two detailed routes that were stopped for memory
+     - passed on the third attempt
    * - ``btn_rob-rx2``, four macro columns
      - 32,242 after synthesis
      - 12
@@ -580,7 +580,7 @@ happened.
      -
      -
      -
-     - second attempt, 200 um core: passed CTS and global routing, and detailed routing on one thread was killed by the kernel for memory at 11.5 GB. The first failed in CTS at the hold buffer limit (RSZ-0060)
+     - missed. Third attempt, 200 um core: passed CTS and global routing, and was in the first iteration of detailed routing at 15.3 GB on three threads when the machine time ended. The second was killed by the kernel for memory in detailed routing at 11.5 GB, and the first failed in CTS at the hold buffer limit (RSZ-0060)
    * - ``btn_core_turn``
      - 573
      - 0
@@ -686,16 +686,24 @@ by 1.0 ps at an output port. The attempts that did not pass were these:
   stopped in CTS at the hold buffer limit after 11,778 buffers (RSZ-0060).
   The second, with the 200 um core at the centre, passed CTS and global
   routing, and its detailed route was killed by the kernel for memory at
-  11.5 GB while other routes held the rest of the machine.
+  11.5 GB while other routes held the rest of the machine. The third, on the
+  same floorplan with the hold buffer limit of 50 %, passed CTS and global
+  routing and had reached 15.3 GB in the first iteration of detailed
+  routing, at 60 % of it, when the machine time ended. After three attempts
+  it is listed as missed.
 - ``btn_disp-rx2``: the first run passed CTS and global routing and was
   stopped in detailed routing to free memory for other runs. The second,
   with the 60 ps margin and the hold buffer limit of 50 %, passed.
-- ``btn_ing`` and ``btn_stat-rx2``
-  passed CTS and global routing and were stopped in detailed routing to
-  free memory for other runs, or when the machine time ended. ``btn_ing``
-  had reached 15.4 GB.
-- ``btn_csr-rx2`` was stopped before routing to take up a change of the
-  register block, and has not been run again.
+- ``btn_stat-rx2``: the first run passed CTS and global routing and was
+  stopped in detailed routing at 10.6 GB to free memory for other runs. The
+  detailed route of the second was killed by the kernel for memory, and it
+  was run again from the global route and passed.
+- ``btn_ing``: the first run passed CTS and global routing and was stopped
+  in detailed routing at 15.4 GB to free memory for other runs. A second was
+  started and stopped in synthesis to leave the machine to runs that could
+  finish in the time left.
+- ``btn_csr-rx2``: the first run was stopped before routing to take up a
+  change of the register block. The second passed.
 
 Detailed routing of the larger units needs 7 to 15 GB with three threads,
 so those runs must take the machine one at a time. The runs marked not run
