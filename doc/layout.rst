@@ -507,8 +507,8 @@ happened.
      - 756.9 / 34.0
      - 1,360.3 / 14.3
      - 0
-     - 53 min 45 s over its steps, 11.1 GB, after two detailed routes that were stopped for memory
-     - passed on the third attempt
+     - 53 min 45 s over its steps, 11.1 GB, after two detailed routes of the same run that were killed for memory
+     - passed on the second attempt
    * - ``btn_rob-rx2``, four macro columns
      - 32,242 after synthesis
      - 12
@@ -580,7 +580,7 @@ happened.
      -
      -
      -
-     - missed. Third attempt, 200 um core: passed CTS and global routing, and was in the first iteration of detailed routing at 15.3 GB on three threads when the machine time ended. The second was killed by the kernel for memory in detailed routing at 11.5 GB, and the first failed in CTS at the hold buffer limit (RSZ-0060)
+     - missed. Third attempt, 200 um core: passed CTS and global routing, and had finished the first iteration of detailed routing, at a peak of 17.0 GB on three threads, and was still routing when the machine time ended. The second was killed by the kernel for memory in detailed routing at 11.5 GB, and the first failed in CTS at the hold buffer limit (RSZ-0060)
    * - ``btn_core_turn``
      - 573
      - 0
@@ -627,8 +627,8 @@ happened.
      - 1 h 59 min 28 s, of which detailed routing was held stopped for 15 min 36 s while memory was short, 12.5 GB on two threads
      - passed on the third attempt
 
-Every routed run with the hold margin met hold at BC, by at least 6.8 ps
-(``btn_core_unload``), except the second ``btn_disp`` run, which missed it
+Every routed run with the hold margin met hold at BC, by at least 2.6 ps
+(``btn_core_own``), except the second ``btn_disp`` run, which missed it
 by 1.0 ps at an output port. The attempts that did not pass were these:
 
 - ``btn_csr``: the first run, at 40 % with 1,140 pins on a 51 um die, was
@@ -688,15 +688,16 @@ by 1.0 ps at an output port. The attempts that did not pass were these:
   routing, and its detailed route was killed by the kernel for memory at
   11.5 GB while other routes held the rest of the machine. The third, on the
   same floorplan with the hold buffer limit of 50 %, passed CTS and global
-  routing and had reached 15.3 GB in the first iteration of detailed
-  routing, at 60 % of it, when the machine time ended. After three attempts
+  routing, and had finished the first iteration of detailed routing at a
+  peak of 17.0 GB when the machine time ended. After three attempts
   it is listed as missed.
 - ``btn_disp-rx2``: the first run passed CTS and global routing and was
   stopped in detailed routing to free memory for other runs. The second,
   with the 60 ps margin and the hold buffer limit of 50 %, passed.
 - ``btn_stat-rx2``: the first run passed CTS and global routing and was
   stopped in detailed routing at 10.6 GB to free memory for other runs. The
-  detailed route of the second was killed by the kernel for memory, and it
+  detailed route of the second was killed twice, once by the kernel for
+  memory and once by the memory watchdog that ran the queue of layouts, and
   was run again from the global route and passed.
 - ``btn_ing``: the first run passed CTS and global routing and was stopped
   in detailed routing at 15.4 GB to free memory for other runs. A second was
@@ -705,8 +706,8 @@ by 1.0 ps at an output port. The attempts that did not pass were these:
 - ``btn_csr-rx2``: the first run was stopped before routing to take up a
   change of the register block. The second passed.
 
-Detailed routing of the larger units needs 7 to 15 GB with three threads,
-so those runs must take the machine one at a time. The runs marked not run
+Detailed routing of the larger units needs 7 GB to more than 17 GB with
+three threads, so those runs must take the machine one at a time. The runs marked not run
 have not been made for lack of machine time.
 
 Gate level
