@@ -278,6 +278,32 @@ toptb-stress-long:
 	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z16)
 	$(TOPTB_RUN) --run trx_z16 $(TOPTB_STRESS_LONG)
 
+# LONG SUITES ON BOTH Z = 16 BUILDS
+# A suite NAME lists TOPTB_NAME16_TESTS for both builds, TOPTB_NAME_TRX_ONLY and
+# TOPTB_NAME_RX2_ONLY (either can be left out), and the known failures in
+# TOPTB_NAME_TRX16_FAIL and TOPTB_NAME_RX216_FAIL. Its targets build trx_z16 and
+# rx2_z16 themselves instead of using toptb-bins, to avoid the Z = 64 builds.
+define toptb_long_suite
+.PHONY: toptb-$(1) toptb-$(1)-known-fail
+
+toptb-long: toptb-$(1)
+toptb-known-fail: toptb-$(1)-known-fail
+
+toptb-$(1):
+	-$$(TOPTB_SUBMAKE) $$(call TOPTB_BIN,trx_z16)
+	-$$(TOPTB_SUBMAKE) $$(call TOPTB_BIN,rx2_z16)
+	$$(TOPTB_RUN) --run trx_z16 $$(filter-out $$(TOPTB_$(2)_TRX16_FAIL),$$(TOPTB_$(2)16_TESTS) \
+	  $$(TOPTB_$(2)_TRX_ONLY)) \
+	  --run rx2_z16 $$(filter-out $$(TOPTB_$(2)_RX216_FAIL),$$(TOPTB_$(2)16_TESTS) \
+	  $$(TOPTB_$(2)_RX2_ONLY))
+
+toptb-$(1)-known-fail:
+	$$(if $$(TOPTB_$(2)_TRX16_FAIL)$$(TOPTB_$(2)_RX216_FAIL), \
+	  -$$(TOPTB_SUBMAKE) $$(call TOPTB_BIN,trx_z16) $$(call TOPTB_BIN,rx2_z16))
+	$$(if $$(TOPTB_$(2)_TRX16_FAIL)$$(TOPTB_$(2)_RX216_FAIL), \
+	  -$$(TOPTB_RUN) --run trx_z16 $$(TOPTB_$(2)_TRX16_FAIL) --run rx2_z16 $$(TOPTB_$(2)_RX216_FAIL))
+endef
+
 # RUN-TIME PROGRAMMING CASES
 # Code-table writes and readback, refused accesses, codes configured per bank,
 # commits against paused frames, a code rewritten beside frames of the other
@@ -292,24 +318,7 @@ TOPTB_PROG_RX2_ONLY := prog_commit_both
 TOPTB_PROG_TRX16_FAIL ?=
 TOPTB_PROG_RX216_FAIL ?=
 
-.PHONY: toptb-prog toptb-prog-known-fail
-
-toptb-long: toptb-prog
-toptb-known-fail: toptb-prog-known-fail
-
-toptb-prog:
-	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z16)
-	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,rx2_z16)
-	$(TOPTB_RUN) --run trx_z16 $(filter-out $(TOPTB_PROG_TRX16_FAIL),$(TOPTB_PROG16_TESTS) \
-	  $(TOPTB_PROG_TRX_ONLY)) \
-	  --run rx2_z16 $(filter-out $(TOPTB_PROG_RX216_FAIL),$(TOPTB_PROG16_TESTS) \
-	  $(TOPTB_PROG_RX2_ONLY))
-
-toptb-prog-known-fail:
-	$(if $(TOPTB_PROG_TRX16_FAIL)$(TOPTB_PROG_RX216_FAIL), \
-	  -$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z16) $(call TOPTB_BIN,rx2_z16))
-	$(if $(TOPTB_PROG_TRX16_FAIL)$(TOPTB_PROG_RX216_FAIL), \
-	  -$(TOPTB_RUN) --run trx_z16 $(TOPTB_PROG_TRX16_FAIL) --run rx2_z16 $(TOPTB_PROG_RX216_FAIL))
+$(eval $(call toptb_long_suite,prog,PROG))
 
 # APB, CODE-TABLE, RATE-MATCHING EDGE AND STATISTICS CASES
 # Register accesses refused for their strobe, address or reserved bits, random
@@ -325,19 +334,4 @@ TOPTB_APB_TRX_ONLY := stat_snap_coded enc_w3 stat_enc_stall apb_random_long ct_r
 TOPTB_APB_TRX16_FAIL ?=
 TOPTB_APB_RX216_FAIL ?=
 
-.PHONY: toptb-apb toptb-apb-known-fail
-
-toptb-long: toptb-apb
-toptb-known-fail: toptb-apb-known-fail
-
-toptb-apb:
-	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z16)
-	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,rx2_z16)
-	$(TOPTB_RUN) --run trx_z16 $(filter-out $(TOPTB_APB_TRX16_FAIL),$(TOPTB_APB16_TESTS) \
-	  $(TOPTB_APB_TRX_ONLY)) \
-	  --run rx2_z16 $(filter-out $(TOPTB_APB_RX216_FAIL),$(TOPTB_APB16_TESTS))
-
-toptb-apb-known-fail: toptb-bins
-	$(if $(TOPTB_APB_TRX16_FAIL)$(TOPTB_APB_RX216_FAIL),-$(TOPTB_RUN) \
-	  $(if $(TOPTB_APB_TRX16_FAIL),--run trx_z16 $(TOPTB_APB_TRX16_FAIL)) \
-	  $(if $(TOPTB_APB_RX216_FAIL),--run rx2_z16 $(TOPTB_APB_RX216_FAIL)))
+$(eval $(call toptb_long_suite,apb,APB))
