@@ -135,6 +135,19 @@ class Bench:
         self.cmd(f"GO {port} {self.token[port] if token is None else token}")
         self.auto[port] = True
 
+    def hold_all(self, ports=None):
+        """Hold the ports in order, every port by default, and return their tokens."""
+        if ports is None:
+            ports = range(self.ports)
+        return [self.hold(port) for port in ports]
+
+    def release_all(self, ports=None, tokens=None):
+        """Release the ports in order, each with its token from hold_all() if given."""
+        if ports is None:
+            ports = range(self.ports)
+        for n, port in enumerate(ports):
+            self.release(port, None if tokens is None else tokens[n])
+
     def wait_sent(self, port, timeout=200000):
         self.cmd(f"WAIT_SRC {port} {self.frame_count[port]} {timeout}")
 

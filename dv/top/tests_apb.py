@@ -416,8 +416,7 @@ def t_rate_edges(tb):
             tb.cmd(f"CWPAT {length} {mask:x}")
         tb.backpressure(100 if number % 2 == 0 else 60, 0, 0)
         gaps = number % 2 == 1
-        for p in range(tb.ports):
-            tb.hold(p)
+        tb.hold_all()
         if tb.build == "trx":
             tb.enc_hold()
         for e in range(16):
@@ -427,8 +426,7 @@ def t_rate_edges(tb):
             if tb.build == "trx":
                 gap = int(tb.rng.integers(0, 6)) if gaps else 0
                 tb.enc_frame(e, gap=gap, beat_gap=int(gaps and e % 3 == 0))
-        for p in range(tb.ports):
-            tb.release(p)
+        tb.release_all()
         if tb.build == "trx":
             tb.enc_release()
         drain(tb, 60000)

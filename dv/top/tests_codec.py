@@ -627,16 +627,14 @@ def t_stat_mixed(tb):
         tb.set_ctrl(et)
         tb.backpressure(60, 150, 40)
         base = tb.exp_count[0]
-        for p in range(tb.ports):
-            tb.hold(p)
+        tb.hold_all()
         mixed_traffic(tb, 30)
         if tb.build == "trx":
             tb.enc_hold()
             encoder_errors(tb)
             encoder_traffic(tb, 20, entries=range(13), errors=("early", "late", "keep_mid"))
             tb.enc_release()
-        for p in range(tb.ports):
-            tb.release(p)
+        tb.release_all()
         tb.cmd(f"WAIT_IDX 0 {base + 8} 40000")
         tb.note(f"snapshot under traffic, half {half}")
         snapshot_under_traffic(tb)
@@ -647,13 +645,11 @@ def t_stat_mixed(tb):
         tb.note(f"governor cuts at full load, half {half}")
         tb.backpressure(100, 0, 0)
         base = tb.exp_count[0]
-        for p in range(tb.ports):
-            tb.hold(p)
+        tb.hold_all()
         # Enough frames to fill the slots, the load stages and the buffer up
         # to the first threshold
         overload(tb, 100)
-        for p in range(tb.ports):
-            tb.release(p)
+        tb.release_all()
         tb.cmd(f"WAIT_IDX 0 {base + 20} 40000")
         snapshot_under_traffic(tb)
         drain(tb, 60000)
@@ -695,11 +691,9 @@ def t_stat_window(tb):
 
     def run(frames, et):
         tb.set_ctrl(et)
-        for p in range(tb.ports):
-            tb.hold(p)
+        tb.hold_all()
         traffic(tb, frames, entries=range(13), ebn0=(1.0, 4.5))
-        for p in range(tb.ports):
-            tb.release(p)
+        tb.release_all()
         for _ in range(4):
             tb.idle(int(tb.rng.integers(50, 200)))
             for s in window_streams:
@@ -833,16 +827,14 @@ def t_stat_reset_traffic(tb):
 
     def run(frames):
         base = tb.exp_count[0]
-        for p in range(tb.ports):
-            tb.hold(p)
+        tb.hold_all()
         mixed_traffic(tb, frames)
         if tb.build == "trx":
             tb.enc_hold()
             encoder_errors(tb)
             encoder_traffic(tb, frames, entries=range(13))
             tb.enc_release()
-        for p in range(tb.ports):
-            tb.release(p)
+        tb.release_all()
         tb.cmd(f"WAIT_IDX 0 {base + 6} 40000")
 
     tb.note("traffic before the reset")
@@ -1033,8 +1025,7 @@ def snap_at_every_last(tb, offset):
     if tb.build == "trx":
         encoder_backlog(tb)
         mask |= 1 << tb.ports
-    for port in range(tb.ports):
-        tb.release(port)
+    tb.release_all()
     for port in range(tb.ports):
         tb.cmd(f"WAIT_SRC {port} {first[port]} 20000")
         tb.cmd(f"WAIT_STALL {port} 2000")
@@ -1333,15 +1324,13 @@ def t_lane_cover(tb, rounds=2, frames=8):
     # Early termination on, then off so that clean frames saturate their APP values
     for rnd in range(rounds):
         tb.backpressure(100 if rnd == 0 else 85, 0, 0)
-        for p in range(tb.ports):
-            tb.hold(p)
+        tb.hold_all()
         tb.set_ctrl(rnd == 0)
         for p in range(tb.ports):
             for e in tb.rng.permutation(np.repeat(np.arange(16), frames)):
                 kind = str(tb.rng.choice(LANE_KINDS))
                 tb.frame(p, int(e), kind, float(tb.rng.uniform(3.5, 6.5)))
-        for p in range(tb.ports):
-            tb.release(p)
+        tb.release_all()
         for p in range(tb.ports):
             tb.wait_sent(p)
     tb.end(60000)

@@ -164,11 +164,9 @@ def t_prog_ct_errs(tb):
     commit_streams(tb)
     tb.set_ctrl(True)
     tb.backpressure(80, 0, 0)
-    for p in range(tb.ports):
-        tb.hold(p)
+    tb.hold_all()
     awgn_frames(tb, 12, [0, 1], (2.5, 4.0))
-    for p in range(tb.ports):
-        tb.release(p)
+    tb.release_all()
     tb.end()
 
 
@@ -198,11 +196,9 @@ def t_prog_wsel_switch(tb):
         tb.entry(s, 1, 1, 0)
     commit_streams(tb)
     tb.set_ctrl(True)
-    for p in range(tb.ports):
-        tb.hold(p)
+    tb.hold_all()
     awgn_frames(tb, 10, [0, 1], (3.0, 5.0))
-    for p in range(tb.ports):
-        tb.release(p)
+    tb.release_all()
     tb.end()
 
 
@@ -401,11 +397,9 @@ def t_prog_code_swap(tb, rounds=4, frames=40):
             tb.wait_sent(p)
         commit_streams(tb)
         bank = idle
-    for p in range(tb.ports):
-        tb.hold(p)
+    tb.hold_all()
     awgn_frames(tb, 6, [0, 1])
-    for p in range(tb.ports):
-        tb.release(p)
+    tb.release_all()
     tb.end(60000)
 
 
@@ -744,8 +738,7 @@ def t_prog_gov_pin(tb, frames=24):
         tb.hold(p)
         for _ in range(60):
             tb.frame(p, 0, "random")
-    for p in range(tb.ports):
-        tb.release(p)
+    tb.release_all()
     value, mask = sts(limits)
     tb.poll(GOV_STS, value, mask, 20000)
     drain(tb)
@@ -762,8 +755,7 @@ def t_prog_gov_pin(tb, frames=24):
                 entry = 0 if i % 2 else int(tb.rng.integers(1, 4))
                 result = tb.frame(p, entry, kind, float(tb.rng.uniform(3.0, 5.5)))
                 results[(tb.port_stream(p), entry)].append((caps[entry], result))
-        for p in range(tb.ports):
-            tb.release(p)
+        tb.release_all()
         drain(tb)
         tb.write(STAT_SNAP, 1)
         for (s, e), frames_of in results.items():
@@ -791,8 +783,7 @@ def t_prog_gov_pin(tb, frames=24):
         tb.hold(p)
         for _ in range(30):
             tb.frame(p, 0, "random")
-    for p in range(tb.ports):
-        tb.release(p)
+    tb.release_all()
     tb.idle(400)
     limits = {0: 4, 1: 3}
     for s in own:
@@ -816,8 +807,7 @@ def t_prog_gov_pin(tb, frames=24):
         tb.hold(p)
         for _ in range(20):
             tb.frame(p, 0, "random")
-    for p in range(tb.ports):
-        tb.release(p)
+    tb.release_all()
     tb.idle(300)
     for s in own:
         tb.write(GOV_THR[s], 0)

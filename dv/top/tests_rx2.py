@@ -88,8 +88,7 @@ def t_rx2_skew(tb, flood=60, sparse=12):
         for _ in range(flood):
             tb.frame(p, int(tb.rng.integers(0, 4)), "awgn",
                      ebn0(tb, 4.0, 6.0) if p == 0 else ebn0(tb, 1.0, 2.5))
-    for p in range(2):
-        tb.release(p)
+    tb.release_all(range(2))
     tb.end(100000)
     for s in range(2):
         tb.cmd(f"LAT {s} 1000000")
@@ -114,8 +113,7 @@ def t_rx2_hol(tb, rounds=4, blocked_frames=48, free_frames=80, window=600):
         blocked = r % 2
         free = 1 - blocked
         tb.note(f"stream {blocked} blocked at its head, stream {free} flowing")
-        for p in range(2):
-            tb.hold(p)
+        tb.hold_all(range(2))
         for i in range(blocked_frames):
             if i % 4 == 0:
                 tb.frame(blocked, int(tb.rng.integers(0, 2)), "random")
@@ -123,8 +121,7 @@ def t_rx2_hol(tb, rounds=4, blocked_frames=48, free_frames=80, window=600):
                 tb.frame(blocked, int(tb.rng.integers(0, 2)), "awgn", ebn0(tb, 4.5, 6.0))
         for _ in range(free_frames):
             tb.frame(free, int(tb.rng.integers(0, 2)), "awgn", ebn0(tb, 4.5, 6.0))
-        for p in range(2):
-            tb.release(p)
+        tb.release_all(range(2))
         tb.idle(150)
         tb.cmd("GMARK")
         tb.cmd(f"MARK {free}")
@@ -714,8 +711,7 @@ def t_rx2_stat_split(tb, frames=(50, 20)):
     tb.backpressure(80, 300, 60)
     snapshots = 0
     for half in range(2):
-        for p in range(2):
-            tb.hold(p)
+        tb.hold_all(range(2))
         for _ in range(frames[0]):
             entry = int(tb.rng.choice([0, 1, 2, 3, 14]))
             tb.frame(0, entry, "awgn", ebn0(tb, 2.0, 5.0))
@@ -730,8 +726,7 @@ def t_rx2_stat_split(tb, frames=(50, 20)):
             else:
                 tb.frame(1, int(tb.rng.integers(0, 4)), "awgn", ebn0(tb, 1.5, 3.0),
                          gap=int(tb.rng.integers(0, 30)))
-        for p in range(2):
-            tb.release(p)
+        tb.release_all(range(2))
         tb.idle(400)
         tb.write(STAT_SNAP, 1)
         tb.cmd("STATALL 1")
@@ -781,8 +776,7 @@ def after_reset(tb, frames=8):
         tb.hold(p)
         for _ in range(frames):
             tb.frame(p, int(tb.rng.integers(0, 2)), "awgn", ebn0(tb, 3.0, 5.0))
-    for p in range(2):
-        tb.release(p)
+    tb.release_all(range(2))
     for p in range(2):
         tb.wait_sent(p)
     for s in range(2):
@@ -860,8 +854,7 @@ def t_rx2_reset_odd(tb):
         tb.hold(p)
         for _ in range(20):
             tb.frame(p, 0, "awgn", 4.5)
-    for p in range(2):
-        tb.release(p)
+    tb.release_all(range(2))
     tb.cmd("WAIT_OUT 0 3 20000")
     tb.idle(int(tb.rng.integers(0, 9)))
     tb.reset(2)
@@ -930,8 +923,7 @@ def t_rx2_mix(tb, chunks=4, frames=24):
                 beat_gap = int(rng.integers(0, 3)) if rng.random() < 0.1 else 0
                 tb.frame(p, entry, kind, ebn0(tb, 1.5, 5.5), error=error, gap=gap,
                          beat_gap=beat_gap)
-        for p in range(2):
-            tb.release(p)
+        tb.release_all(range(2))
         if rng.random() < 0.5:
             tb.idle(int(rng.integers(50, 300)))
             tb.write(CORE_PARK, int(rng.integers(1, 1 << tb.cores)) & all_cores(tb))

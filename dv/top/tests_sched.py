@@ -83,8 +83,7 @@ def held_awgn_load(tb, count, ebn0, step=0.0):
         tb.hold(p)
         iterations = awgn_block(tb, p, count, ebn0 - step * p)
         model_figure(tb, f"stream{p}", iterations)
-    for p in range(tb.ports):
-        tb.release(p)
+    tb.release_all()
 
 
 def frame_with_limit(tb, port, entry, limit):
@@ -295,14 +294,12 @@ def t_gov_rx2_mix(tb, frames=400):
     assert tb.build == "rx2"
     one_code(tb)
     tb.backpressure(100, 0, 0)
-    for p in range(2):
-        tb.hold(p)
+    tb.hold_all(range(2))
     iterations = awgn_block(tb, 0, frames, TARGET_EBN0[tb.z])
     model_figure(tb, "stream0", iterations)
     for _ in range(frames):
         tb.frame(1, 0, "random")
-    for p in range(2):
-        tb.release(p)
+    tb.release_all(range(2))
     tb.cmd("GMARK")
     tb.end(200000)
     tb.cmd("GCUT 0 0 99")
@@ -317,13 +314,11 @@ def t_wrr_share(tb, light=250, heavy=600):
     tb.backpressure(100, 0, 0)
 
     tb.note("stream 0 at the cap, stream 1 at high SNR, weights 1 and 1")
-    for p in range(2):
-        tb.hold(p)
+    tb.hold_all(range(2))
     for _ in range(light):
         tb.frame(0, 0, "random")
     awgn_block(tb, 1, light, 5.0)
-    for p in range(2):
-        tb.release(p)
+    tb.release_all(range(2))
     tb.idle(500)
     tb.cmd("GMARK")
     tb.cmd("MARK 1")
@@ -374,12 +369,10 @@ def t_rsv_park(tb, frames=500):
     tb.write(RSV_CORE, 16 | 16 << 8)
     tb.read(RSV_CORE, 16 | 16 << 8)
     tb.backpressure(100, 0, 0)
-    for p in range(2):
-        tb.hold(p)
+    tb.hold_all(range(2))
     awgn_block(tb, 0, frames, TARGET_EBN0[tb.z])
     awgn_block(tb, 1, frames, OVERLOAD_EBN0[tb.z])
-    for p in range(2):
-        tb.release(p)
+    tb.release_all(range(2))
     tb.idle(500)
     for mask, window, least in ((0xF0, 2000, 20), (0xFE, 2000, 5)):
         tb.write(CORE_PARK, mask & all_cores(tb))
@@ -528,8 +521,7 @@ def t_reconfig(tb, commits=60, park_every=6):
         tb.cmd(f"EGO {groups[0]}")
 
     # Frames 3i to 3i + 2 use map i mod 2, because commit i lands at the TLAST of frame 3i + 2
-    for p in range(tb.ports):
-        tb.hold(p)
+    tb.hold_all()
     for i in range(commits + 1):
         for s in streams(tb):
             tb.active[s][0] = mcs_word(*maps[i % 2])
@@ -537,8 +529,7 @@ def t_reconfig(tb, commits=60, park_every=6):
             for _ in range(3):
                 tb.frame(p, 0, "awgn", 4.0)
     tb.cmd("GMARK")
-    for p in range(tb.ports):
-        tb.release(p)
+    tb.release_all()
 
     for i in range(commits):
         if i % park_every == 0:
@@ -795,8 +786,7 @@ def t_turn_burst(tb, rounds=6):
         tb.hold(p)
         for _ in range(120 // tb.ports):
             tb.frame(p, 1, "awgn", 4.0)
-    for p in range(tb.ports):
-        tb.release(p)
+    tb.release_all()
     for p in range(tb.ports):
         tb.wait_sent(p)
     for s in streams(tb):
@@ -805,13 +795,11 @@ def t_turn_burst(tb, rounds=6):
     tb.note("stops aligned across every core")
     for r in range(rounds):
         counts = staircase(40 + 4 * (r % 3), period)
-        for p in range(tb.ports):
-            tb.hold(p)
+        tb.hold_all()
         for k, n in enumerate(counts):
             port = k % tb.ports
             tb.frame(port, n - 1, "awgn", 4.0)
-        for p in range(tb.ports):
-            tb.release(p)
+        tb.release_all()
         for p in range(tb.ports):
             tb.wait_sent(p)
         if r % 2:
@@ -873,8 +861,7 @@ def t_park_staged(tb):
         for _ in range(per_port):
             tb.frame(p, 0, "random")
     tb.cmd("GMARK")
-    for p in range(tb.ports):
-        tb.release(p)
+    tb.release_all()
     for p in range(tb.ports):
         tb.cmd(f"WAIT_SRC {p} {held // tb.ports} 20000")
     tb.idle(30)
@@ -917,8 +904,7 @@ def t_park_rotate(tb, frames=None, rounds=1):
                 tb.frame(p, 0, "random")
             else:
                 tb.frame(p, 0, "awgn", TARGET_EBN0[tb.z])
-    for p in range(tb.ports):
-        tb.release(p)
+    tb.release_all()
     tb.idle(600)
     masks = []
     for r in range(rounds):
@@ -973,8 +959,7 @@ def t_reset_staged(tb, rounds=4):
                 tb.hold(p)
                 for _ in range((6 * tb.cores + 24) // tb.ports):
                     tb.frame(p, 0, "random")
-            for p in range(tb.ports):
-                tb.release(p)
+            tb.release_all()
             tb.poll(LBUF_OCC, 16 << 16, 0x1F << 16, 20000)
             tb.read(CORE_STS, every << 16, 0xFF << 16)
             tb.idle(20)
@@ -991,16 +976,13 @@ def t_reset_staged(tb, rounds=4):
             for s in streams(tb):
                 tb.write(GOV_THR[s], 0)
             tb.backpressure(100, 0, 0)
-            for p in range(tb.ports):
-                tb.hold(p)
+            tb.hold_all()
             for k, n in enumerate(staircase(44, period)):
                 tb.frame(k % tb.ports, n - 1, "awgn", 4.0)
-            for p in range(tb.ports):
-                tb.release(p)
+            tb.release_all()
             tb.idle(8 * period + 20 * r)
-        first = [tb.hold(p) for p in range(tb.ports)]
-        for p in range(tb.ports):
-            tb.release(p, first[p])
+        first = tb.hold_all()
+        tb.release_all(tokens=first)
         tb.reset(3)
         tb.cmd("HOLD 0")
         tb.backpressure(100, 0, 0)
@@ -1029,8 +1011,7 @@ def t_reset_staged(tb, rounds=4):
                     tb.frame(p, 0, "random")
                 else:
                     tb.frame(p, 0, "awgn", float(tb.rng.uniform(3.5, 5.0)))
-        for p in range(tb.ports):
-            tb.release(p)
+        tb.release_all()
         for s in streams(tb):
             tb.wait_out(s, 60000)
     tb.end(100000)

@@ -334,11 +334,9 @@ def t_regs(tb):
 def t_rates(tb, frames=40, et=True, gaps=False, bp=(70, 0, 0), cores_check=False):
     standard_setup(tb, et=et)
     tb.backpressure(*bp)
-    for p in range(tb.ports):
-        tb.hold(p)
+    tb.hold_all()
     traffic(tb, frames, gaps=gaps)
-    for p in range(tb.ports):
-        tb.release(p)
+    tb.release_all()
     if cores_check:
         tb.cmd(f"CORES 300 {(1 << tb.cores) - 1}")
     tb.end()
@@ -528,8 +526,7 @@ def t_reset(tb):
     if tb.ports > 1:
         tb.hold(1)
     traffic(tb, 12)
-    for p in range(tb.ports):
-        tb.release(p)
+    tb.release_all()
     for s in streams(tb):
         tb.wait_out(s)
 
@@ -565,8 +562,7 @@ def t_reset(tb):
     if tb.ports > 1:
         tb.hold(1)
     traffic(tb, 12)
-    for p in range(tb.ports):
-        tb.release(p)
+    tb.release_all()
     tb.end()
 
 
@@ -580,11 +576,9 @@ def t_dispatch_stall(tb, rate="34", frames=600, ebn0=(4.0, 5.0)):
         tb.entry(s, 0, 0, 0)
     commit_all(tb)
     tb.set_ctrl(rate == "34")
-    for p in range(tb.ports):
-        tb.hold(p)
+    tb.hold_all()
     traffic(tb, frames, entries=[0], ebn0=ebn0)
-    for p in range(tb.ports):
-        tb.release(p)
+    tb.release_all()
     tb.idle(100)
     tb.cmd(f"LEVEL {LBUF_OCC:x} 0 5 6")
     tb.cmd("HOLD 1")
@@ -876,8 +870,7 @@ def t_throughput(tb, frames=120):
         tb.hold(p)
         for _ in range(frames):
             tb.frame(p, 0, "awgn", 3.0)
-    for p in range(tb.ports):
-        tb.release(p)
+    tb.release_all()
     tb.end()
     for p in range(tb.ports):
         tb.cmd(f"TPUT {p} 0")
@@ -1097,7 +1090,7 @@ def t_park_toggle(tb, toggles=20, chunk=40):
     tokens = []
     slow_index = {}
     for c in range(toggles + 2):
-        tokens.append([tb.hold(p) for p in range(tb.ports)])
+        tokens.append(tb.hold_all())
         for p in range(tb.ports):
             for i in range(chunk):
                 if i == 0 and c - 2 in oldest_steps:
@@ -1109,11 +1102,9 @@ def t_park_toggle(tb, toggles=20, chunk=40):
                     tb.frame(p, int(tb.rng.integers(0, 3)), "awgn",
                              float(tb.rng.uniform(3.0, 5.0)), token=tokens[c][p])
     for c in range(2):
-        for p in range(tb.ports):
-            tb.release(p, tokens[c][p])
+        tb.release_all(tokens=tokens[c])
     for k in range(toggles):
-        for p in range(tb.ports):
-            tb.release(p, tokens[k + 2][p])
+        tb.release_all(tokens=tokens[k + 2])
         if k in oldest_steps:
             port = int(tb.rng.integers(0, tb.ports))
             index = slow_index[(k, port)]
@@ -1152,17 +1143,14 @@ def t_reset_first(tb, setup_in_reset=False):
     """
     standard_setup(tb)
     tb.backpressure(100, 0, 0)
-    for p in range(tb.ports):
-        tb.hold(p)
+    tb.hold_all()
     traffic(tb, 20, entries=range(4))
-    for p in range(tb.ports):
-        tb.release(p)
+    tb.release_all()
     tb.cmd("WAIT_OUT 0 3 30000")
 
     tb.note("reset with the egress streaming, CTRL written in the first cycle after")
-    first = [tb.hold(p) for p in range(tb.ports)]
-    for p in range(tb.ports):
-        tb.release(p, first[p])
+    first = tb.hold_all()
+    tb.release_all(tokens=first)
     if setup_in_reset:
         tb.cmd(f"RSTA 4 1 {CTRL:x} 1 0")
         tb.phase += 1
@@ -1196,11 +1184,9 @@ def t_reset_first(tb, setup_in_reset=False):
     tb.note("traffic after the resets")
     standard_setup(tb)
     tb.backpressure(70, 0, 0)
-    for p in range(tb.ports):
-        tb.hold(p)
+    tb.hold_all()
     traffic(tb, 10)
-    for p in range(tb.ports):
-        tb.release(p)
+    tb.release_all()
     tb.end()
 
 
@@ -1226,8 +1212,7 @@ def t_reset_busy(tb, frames=80, after=12):
         tb.hold(p)
         for _ in range(frames):
             tb.frame(p, 0, "random")
-    for p in range(tb.ports):
-        tb.release(p)
+    tb.release_all()
     tb.poll(LBUF_OCC, 16 << 16, 0x1F << 16, 20000)
     tb.read(CORE_STS, all_cores(tb) << 16, 0xFF << 16)
     tb.open(1)
@@ -1262,11 +1247,9 @@ def t_reset_busy(tb, frames=80, after=12):
     tb.note("traffic after the reset")
     standard_setup(tb)
     tb.backpressure(80, 0, 0)
-    for p in range(tb.ports):
-        tb.hold(p)
+    tb.hold_all()
     traffic(tb, after)
-    for p in range(tb.ports):
-        tb.release(p)
+    tb.release_all()
     tb.end()
 
 
