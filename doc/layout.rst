@@ -7,7 +7,7 @@ The flow reads the RTL with the slang front end and maps the RAM wrappers
 onto the platform's ``fakeram7`` and ``fakeregfile`` macros.
 
 The core and the top are far past the 40,000 cells above which a block may
-be laid out unit by unit, so ``make pnr`` lays them out unit by unit. ``PNR_UNIT`` names the unit
+be laid out unit by unit, so ``make pnr`` does that. ``PNR_UNIT`` names the unit
 and ``PNR_BUILD`` the build (``trx`` or ``rx2``). The config gives the unit
 the parameters that ``btn_top`` gives it, at ``PNR_Z`` = 16 with two cores
 (``PNR_CORES``). The RX2 build has runs only for the units whose logic
@@ -75,7 +75,7 @@ does the same below the limit, so they were not run again.
 The dispatcher repairs to a margin of 60 ps (``hold_margin.btn_disp``). With
 25 ps it missed hold at BC by 1.0 ps after routing, on the path from the
 register ``load_rows_r`` straight to the output port ``o_load_rows``. That
-path has no logic: a flop's clock-to-output delay, the hold buffers and the
+path has no logic. It holds a flop's clock-to-output delay, the hold buffers and the
 wire from the 140 um core at the die's centre to a pin on its edge, about
 110 um away. The routed parasitics gave it 26 ps less delay than the global
 route estimate on which the repair had met the 25 ps margin.
@@ -152,6 +152,12 @@ A run with macros uses a 2 um macro halo.
        core the default macro placer left 189 buffers without a site
        (DPL-0036). Its six ``fakeram7_64x256`` are stood as in a code-table
        bank.
+   * - ``btn_ctab_own``
+     - die 390 um square for its 6,235 ports, core a 70 um square at its
+       centre
+     - With its parts as black boxes the code table's own logic has more
+       ports than the 2,248 pin slots of a 40 % die (PPL-0024). Its
+       1,140 um\ :sup:`2` of cells stay at the centre, as for the dispatcher.
    * - ``btn_lbuf``
      - die 180 x 170 um, macros in four columns (``syn/pnr/macros.tcl``)
      - The 20 ``fakeregfile_64x64`` macros carry a 640-bit write bus and a
@@ -160,7 +166,8 @@ A run with macros uses a 2 um macro halo.
        left and the odd bank on the right, so every pin edge faces a channel
        of logic.
 
-We took the LLR buffer through three floorplans:
+The LLR buffer went through three floorplans. The first two runs, with the
+port delays then counted from the clock source, used the first:
 
 - A 40 % die with the default macro placer and a 2 um halo. The macros were
   packed with their pin edges against each other. Placement ended at a
@@ -258,9 +265,10 @@ Running
 
    * - Make target
      - What it runs
-   * - ``make pnr``
+   * - ``make -k pnr``
      - every run of ``PNR_RUNS`` in turn, each followed by
-       ``syn/pnr/report.tcl``
+       ``syn/pnr/report.tcl`` (without ``-k`` make stops at the first
+       failed run)
    * - ``make pnr-unit-btn_disp-rx2``
      - one run, here ``btn_disp`` in the RX2 build (the build defaults to
        TRX)
@@ -272,7 +280,7 @@ Running
      - ``gl-reset`` and ``gl-test`` (below)
 
 Each run lands in ``build/pnr/unit`` under the name
-``<unit>_<build>_z16``, with its wall-clock time in ``flow_<run>.time`` and
+``<unit>_<build>_z16`` (``<unit>_z16`` for the core's parts), with its wall-clock time in ``flow_<run>.time`` and
 its report in ``report_<run>_z16.log``. The flow runs with ``NUM_CORES=3``
 (``PNR_JOBS``), and the target prints the run's wall-clock time and peak
 memory from the time file.
@@ -290,23 +298,27 @@ Layout results
 --------------
 
 Every run below was made with ``make pnr-unit-<run>`` (one step of
-``make pnr``) at Z = 16, on a machine that other jobs kept at a load of 13 to
-44 on eight cores. The table gives the last attempt of each run of
-``make pnr``. The figures come from ``syn/pnr/report.tcl`` and the run's time
+``make pnr``) at Z = 16. The table gives the attempt of each run that got
+furthest. The figures come from ``syn/pnr/report.tcl`` and the run's time
 file. Slack is the worst over all paths at the corner, in ps. For a run that
-did not reach the end, the cells are those after synthesis and the
-utilization is the one the config sets. The two ``btn_csr`` runs and the two
-``btn_lbuf`` runs used four threads and no hold margin, and the later runs
-three threads and the 25 ps margin. The runs of ``btn_csr``, ``btn_lbuf``,
-``btn_disp``, ``btn_stat`` and ``btn_csr-rx2`` that are given with the
-hold buffer limit of 50 % were made on a machine that ran at most three
-layouts at once and no other jobs, with four threads (two for
-``btn_csr-rx2``). ``btn_disp-rx2``, ``btn_lbuf-rx2``, ``btn_stat-rx2``,
-``btn_ctab_mask``, ``btn_ctab_own`` and ``btn_core_own`` ran up to three at
-once with three threads each (two for ``btn_core_own``), and for part of the
-time beside a CI run on two CPUs. When memory ran short, a detailed route was
-held stopped until another had finished, and the row says so where it
-happened.
+did not reach the end, the cells are those after synthesis.
+
+The runs shared the machine in three ways:
+
+- The early runs, up to the second attempts at ``btn_csr`` and ``btn_lbuf``,
+  used four threads and no hold margin, on a machine that other jobs kept at
+  a load of 13 to 44 on eight cores. The later runs repair hold to the 25 ps
+  margin.
+- The runs of ``btn_csr``, ``btn_lbuf``, ``btn_disp``, ``btn_stat`` and
+  ``btn_csr-rx2`` that are given with the hold buffer limit of 50 % ran at
+  most three layouts at once and no other jobs, with four threads (two for
+  ``btn_csr-rx2``).
+- ``btn_disp-rx2``, ``btn_lbuf-rx2``, ``btn_stat-rx2``, ``btn_ctab_mask``,
+  ``btn_ctab_own`` and ``btn_core_own`` ran up to three at once with three
+  threads each (two for ``btn_core_own``), and for part of the time beside
+  a CI run on two CPUs. When memory ran short, a detailed route was held
+  stopped until another had finished, and the row says so where it
+  happened.
 
 .. list-table::
    :header-rows: 1
@@ -481,7 +493,7 @@ happened.
      - 1,501.5 / 13.5
      - 0
      - 23 min 2 s from CTS on, 11.6 GB, after 1 min 53 s to placement in the stopped third attempt
-     - passed on the fourth attempt, with the 25 ps margin and the hold buffer limit of 50 %
+     - passed on the sixth attempt, with the 25 ps margin and the hold buffer limit of 50 %
    * - ``btn_lbuf-rx2``, four macro columns
      - 15,560
      - 20
@@ -499,7 +511,7 @@ happened.
      - 1,136.3 / 15.1
      - 0
      - 18 min 33 s, 5.2 GB
-     - passed
+     - passed on the second attempt
    * - ``btn_stat-rx2``, four macro columns
      - 31,368
      - 24
@@ -580,7 +592,7 @@ happened.
      -
      -
      -
-     - missed. Third attempt, 200 um core: passed CTS and global routing, and had finished the first iteration of detailed routing, at a peak of 17.0 GB on three threads, and was still routing when the machine time ended. The second was killed by the kernel for memory in detailed routing at 11.5 GB, and the first failed in CTS at the hold buffer limit (RSZ-0060)
+     - missed. Third attempt, 200 um core: passed CTS and global routing, and had finished the first iteration of detailed routing, at a peak of 17.0 GB on three threads, and was stopped before detailed routing finished. The second was killed by the kernel for memory in detailed routing at 11.5 GB, and the first failed in CTS at the hold buffer limit (RSZ-0060)
    * - ``btn_core_turn``
      - 573
      - 0
@@ -627,9 +639,9 @@ happened.
      - 1 h 59 min 28 s, of which detailed routing was held stopped for 15 min 36 s while memory was short, 12.5 GB on two threads
      - passed on the third attempt
 
-Every routed run with the hold margin met hold at BC, by at least 2.6 ps
-(``btn_core_own``), except the second ``btn_disp`` run, which missed it
-by 1.0 ps at an output port. The attempts that did not pass were these:
+Every run in the table that routed met hold at BC, the closest by 0.3 ps
+(``btn_gov``). The attempts that did not pass, and the runs that were
+resumed after a detailed route was stopped or killed, were these:
 
 - ``btn_csr``: the first run, at 40 % with 1,140 pins on a 51 um die, was
   stopped after 50 minutes in pin access before global routing. The second
@@ -638,13 +650,14 @@ by 1.0 ps at an output port. The attempts that did not pass were these:
   with the margin, stopped in CTS at the hold buffer limit of 20 %
   (RSZ-0060) with hold met to 0 ps. The fourth, with the limit at 50 %,
   went on from the third's placement and passed.
-- ``btn_lbuf``: the first run, with the macros in two columns, stopped in
-  CTS at the hold buffer limit (RSZ-0060). The second, with four columns,
+- ``btn_lbuf``: the first two runs are described under the constraints and
+  the floorplans. The third, with the macros in two columns, stopped in
+  CTS at the hold buffer limit (RSZ-0060). The fourth, with four columns,
   routed with no DRC and missed hold at BC by 10.0 ps (WC 1,011.9 / 44.0,
   BC 1,505.0 / -10.0, 11,432 cells), before the hold margin was set. The
-  third, with the margin, stopped in CTS at the limit of 20 % with -21.6 ps
-  left at the macros' write data pins. The fourth, with the limit at 50 %,
-  went on from the third's placement and passed.
+  fifth, with the margin, stopped in CTS at the limit of 20 % with -21.6 ps
+  left at the macros' write data pins. The sixth, with the limit at 50 %,
+  went on from the fifth's placement and passed.
 - ``btn_stat``: the first two runs stopped in CTS with no legal site for a
   clock buffer among the register files (DPL-0036), which the default macro
   placer had lined along the die edges.
@@ -671,10 +684,10 @@ by 1.0 ps at an output port. The attempts that did not pass were these:
   6,235 ports that ``evert.tcl`` makes did not fit the 2,248 pin slots of a
   40 % die (PPL-0024). The second, on a 390 um die with a 70 um core at its
   centre, passed CTS and global routing and was still in detailed routing
-  when the machine time ended. The third, on the same floorplan with the
+  when it was stopped. The third, on the same floorplan with the
   hold buffer limit of 50 %, passed.
 - ``btn_ctab_mask``: the first run passed CTS and global routing and was
-  still in detailed routing when the machine time ended. The second passed.
+  still in detailed routing when it was stopped. The second passed.
 - ``btn_core_own``: the first run, with a core that filled its 340 um die,
   diverged in global placement (GPL-0305), because its cells were drawn out
   toward the pins on all four edges. The second, with a 150 um core at the
@@ -689,7 +702,7 @@ by 1.0 ps at an output port. The attempts that did not pass were these:
   11.5 GB while other routes held the rest of the machine. The third, on the
   same floorplan with the hold buffer limit of 50 %, passed CTS and global
   routing, and had finished the first iteration of detailed routing at a
-  peak of 17.0 GB when the machine time ended. After three attempts
+  peak of 17.0 GB when it was stopped. After three attempts
   it is listed as missed.
 - ``btn_disp-rx2``: the first run passed CTS and global routing and was
   stopped in detailed routing to free memory for other runs. The second,
@@ -703,6 +716,8 @@ by 1.0 ps at an output port. The attempts that did not pass were these:
   in detailed routing at 15.4 GB to free memory for other runs. A second was
   started and stopped in synthesis to leave the machine to runs that could
   finish in the time left.
+- ``btn_lbuf-rx2``: its first detailed route was killed by the kernel for
+  memory after 9 min 48 s, and the run went on from its global route.
 - ``btn_csr-rx2``: the first run was stopped before routing to take up a
   change of the register block. The second passed.
 
@@ -784,7 +799,7 @@ rounds up on the LLR input, the encoder input and the egress, and checks
 egress data up to bit K - S only. ``rates`` and ``enc_rates`` pass on the RTL
 at Z = 4 with two cores
 (``make -f dv/top/top.mk toptb-run TOPTB_CONFIG=trx_z4 TOPTB_CORES=2``), and
-the Z = 16 lists of both builds still pass.
+the Z = 16 lists of both builds pass in ``make toptb-test``.
 
 The netlist below was built from the RTL as it stands, with the registered
 slot decisions of the core and the code table's block masks in their own

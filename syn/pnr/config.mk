@@ -68,7 +68,7 @@ $(foreach part,btn_core_read btn_core_lane btn_cnu btn_core_stage btn_core_unloa
 
 # The load bus gives btn_disp 5,838 pins, which take 39 % of the edge slots of
 # a 360 um die. Its core is a 140 um square in the middle of the die, because
-# a core that filled the die drew the load-bus registers out to the four
+# a core that filled a 340 um die drew the load-bus registers out to the four
 # edges, and the clock skew to them (180 ps at BC) needed more hold buffers
 # than CTS may insert.
 die.btn_disp = 0 0 360 360
@@ -151,7 +151,7 @@ core.btn_stat = 5 5 105 195
 macros.btn_stat = $(PNR_CONFIG_DIR)/macros.tcl
 
 # The LLR buffer's 20 register files have all their pins on one long edge
-# and carry two 640-bit buses. macros.tcl stands them in four columns, and
+# and carry a 640-bit write bus and a 1,280-bit read bus. macros.tcl stands them in four columns, and
 # the die is sized for the columns, not for the logic.
 die.btn_lbuf = 0 0 180 170
 core.btn_lbuf = 5 5 175 165
@@ -232,7 +232,7 @@ export PLACE_DENSITY = $(or $(density.$(PNR_UNIT)),0.5)
 # and then missed it at BC by 5.8 and 10.0 ps on the routed parasitics.
 # The dispatcher missed hold at BC by 1.0 ps with the 25 ps margin, on a
 # path from a register straight to the output port o_load_rows that runs
-# from the 140 um core to the die edge: the routed parasitics gave that path
+# from the 140 um core to the die edge. The routed parasitics gave that path
 # 26 ps less delay than the global route estimate that the repair used. The
 # dispatcher therefore repairs to 60 ps.
 hold_margin.btn_disp = 60
