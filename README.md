@@ -127,10 +127,10 @@ customer's figures and are not adjusted to results.
 | Encoder throughput, rate 9/10, no shortening, source at three beats every five cycles | one coded beat every cycle, TREADY high for 2,000 frames | 5.00 cycles a frame over 2,000 frames at Z = 16 and 400 at Z = 64, TREADY low for 0 cycles | `make enc-test` |
 | Decoder and encoder at full load together, TRX rate 3/4, one bank, 300 frames each way | no stall on either side | LLR TREADY and encoder TREADY low for 0 cycles, no idle cycle on the coded output | `make enc-test` (duplex) |
 | Statistics update rate: every input port ending a frame in about four cycles of five with stalls and aborts, a one-beat egress frame every cycle, an encoder frame every three cycles, snapshots | no lost update | 4,576 counter reads a seed (832 under the worst load) equal to an independent Python model, up to 4 counter words written in one cycle, 3,084 updates of the same word in consecutive cycles (TRX seed 1), 3 seeds per build | `make stat-test` |
-| Formal proofs at Z = 4: ROB order and release, dispatcher order and bank use, code-table bank safety and commit landing, core completion bound, LLR buffer order and slot ownership (4 slots), ingress header references, slot takes, word order and frame completion (4 slots), encoder frame order and bank release (2 codes), no lost statistics update (4 entries), register block error counters and STAT read wait states (with the statistics unit at the product size); at the product size: governor limit range, step entry and return to 8, statistics event capture, snapshot interval and windowed mean | proved, every run decided | 20 of 20 proved (k-induction or PDR) within a `.ci/run`, the core completion bound counted from a frame's entry into its slot, with the load-stage and result-stage waits. Run alone with `-j2` at a load average near 20: 9 min 12 s, 1,044 s of proof time, of which the ingress, governor and encoder runs took 57 s | `make formal` |
-| Code coverage of the RTL: the line and branch totals that `verilator_coverage` prints for the points of `rtl/` after the exclusions of `dv/coverage/exclusions.txt`, each source point counted once over the Z = 16 top-level and unit runs | 90% of lines and of branches, every cover point of the test plan | 601 of 601 line points, 816 of 816 branch points (100%), 29 of 29 cover points hit, within a `.ci/run` | `make coverage` |
-| Mutants in CI, 46 planted one-line faults: the 30 first drawn (three of them replaced after their lines were removed), 3 for the encoder, 3 for the statistics, 4 for the governor and 6 for the load and result stages, the dispatcher and the ROB unload. Each row runs against the smallest bench that catches it | every fault caught, proved equivalent or waived with a reason | 44 caught, row 25 proved equivalent by eqy on `btn_core_lane` alone, row 34 waived (not visible at the ports). 46 rows in 939 s within a `.ci/run` on two CPUs | `make mutants` |
-| CI cost: `.ci/run` (lint, test, elab, formal, mutants and coverage) on a clean clone with an empty HOME | half an hour, the requirements' aim, with every check kept | missed. 50 min 23 s of wall time and 100.4 CPU minutes (5,643 s user, 378 s system) on two CPUs (`taskset -c 6,7`, so `make ci` at -j2), with up to two layout runs on the other six CPUs. An earlier run beside layouts and simulations at a load of 10 to 14 took 1 h 0 min 1 s and 104.2 CPU minutes. An earlier tree, before the stress cases and the proofs added since, took 43 min 34 s and 86.7 CPU minutes on two CPUs of a less loaded machine, and 25 min 22 s on four CPUs. The top-level suite is about half of the CPU time and the mutants about a quarter. The mutant baselines are now the same simulators as the unit coverage builds, which took seven mutant rows with their baselines from 9.3 to 5.7 CPU minutes (`dv/mutants/mutate.py run --only`, two CPUs shared with other jobs) | `.ci/run` |
+| Formal proofs at Z = 4: ROB order and release, dispatcher order and bank use, code-table bank safety and commit landing, core completion bound, LLR buffer order and slot ownership (4 slots), ingress header references, slot takes, word order and frame completion (4 slots), encoder frame order and bank release (2 codes), encoder drain with an idle input, no lost statistics update (4 entries), register block error counters and STAT read wait states (with the statistics unit at the product size); at the product size: governor limit range, step entry and return to 8, statistics event capture, snapshot interval and windowed mean | proved, every run decided | 21 of 21 proved (k-induction or PDR) within a `.ci/run`, the core completion bound counted from a frame's entry into its slot, with the load-stage and result-stage waits. Run alone with `-j2` at a load average near 20: 9 min 12 s, 1,044 s of proof time, of which the ingress, governor and encoder runs took 57 s | `make formal` |
+| Code coverage of the RTL: the line and branch totals that `verilator_coverage` prints for the points of `rtl/` after the exclusions of `dv/coverage/exclusions.txt`, each source point counted once over the Z = 16 top-level and unit runs | 90% of lines and of branches, every cover point of the test plan | 602 of 602 line points, 826 of 826 branch points (100%), 29 of 29 cover points hit, within a `.ci/run` | `make coverage` |
+| Mutants in CI, 46 planted one-line faults: the 30 first drawn (three of them replaced after their lines were removed), 3 for the encoder, 3 for the statistics, 4 for the governor and 6 for the load and result stages, the dispatcher and the ROB unload. Each row runs against the smallest bench that catches it | every fault caught, proved equivalent or waived with a reason | 44 caught, row 25 proved equivalent by eqy on `btn_core_lane` alone, row 34 waived (not visible at the ports). 46 rows in 729 s within a `.ci/run` on three CPUs | `make mutants` |
+| CI cost: `.ci/run` (lint, test, elab, formal, mutants and coverage) on a clean clone with an empty HOME | half an hour, the requirements' aim, with every check kept | missed. 49 min 20 s of wall time and 145.8 CPU minutes (8,403 s user, 344 s system) on three CPUs (`taskset -c 5,6,7`, so `make ci` at -j3), beside one detailed route on three threads. A run on two CPUs (`taskset -c 6,7`), with up to two layout runs on the other six, took 50 min 23 s and 100.4 CPU minutes. An earlier run beside layouts and simulations at a load of 10 to 14 took 1 h 0 min 1 s and 104.2 CPU minutes. An earlier tree, before the stress cases and the proofs added since, took 43 min 34 s and 86.7 CPU minutes on two CPUs of a less loaded machine, and 25 min 22 s on four CPUs. The top-level suite is about half of the CPU time and the mutants about a quarter. The mutant baselines are now the same simulators as the unit coverage builds, which took seven mutant rows with their baselines from 9.3 to 5.7 CPU minutes (`dv/mutants/mutate.py run --only`, two CPUs shared with other jobs) | `.ci/run` |
 | Dispatcher and ROB at Z = 64 on their own after the load and result stages were added, RAMs on macros, ASAP7 slow corner, before placement | 2.5 ns | worst slack 791.1 ps (dispatcher, RX2), 834.8 ps (ROB, TRX). The free-unit sum arrives at 986.2 ps and the core choice tree at 964.4 ps | `make synth-units` |
 | Code table at Z = 64 on its own, RX2, RAMs on macros, ASAP7 slow corner, before placement | 2.5 ns | worst slack 825.1 ps, 102,465 cells, 12 macros | `make synth-units` |
 | Units at Z = 64 on their own (now with the parameters that each top gives them), RAMs on macros, ASAP7 slow corner, before placement: statistics, register block, encoder, governor, ingress, LLR buffer | 2.5 ns | worst slack 961.7 ps (statistics), 675.2 ps (registers), 396.7 ps (encoder), 1,138.5 ps (governor), 460.8 ps (ingress, TRX, 149,933 cells after one word register was removed; 158,445 before), 121.3 ps (LLR buffer, RX2, with the write addresses formed ahead of the port grant and the read addresses registered; -94.0 ps before the first change) | `make synth-units` |
