@@ -467,15 +467,15 @@ The runs shared the machine in three ways:
      - 0
      - 50 min 35 s, 10.4 GB
      - passed on the second attempt, with the 60 ps margin and the hold buffer limit of 50 %
-   * - ``btn_ing``, die 160 um square
-     - 35,478 after synthesis
+   * - ``btn_ing``, 120 um core in a 160 um die
+     - 37,080
      - 0
-     -
-     -
-     -
-     -
-     -
-     - stopped in detailed routing at 15.4 GB to free memory, after CTS and global routing
+     - 37.2 % of the 120 um core
+     - 446.0 / 51.8
+     - 1,040.5 / 18.9
+     - 0
+     - 2 h 0 min 52 s, 13.2 GB, beside two runs up to global routing and a CI run on three CPUs
+     - passed on the third attempt
    * - ``btn_ing-rx2``, die 160 um square
      - 34,031 after synthesis
      - 0
@@ -714,8 +714,8 @@ resumed after a detailed route was stopped or killed, were these:
   was run again from the global route and passed.
 - ``btn_ing``: the first run passed CTS and global routing and was stopped
   in detailed routing at 15.4 GB to free memory for other runs. A second was
-  started and stopped in synthesis to leave the machine to runs that could
-  finish in the time left.
+  started and stopped in synthesis to leave the machine to other runs. The
+  third, on the same floorplan, passed.
 - ``btn_lbuf-rx2``: its first detailed route was killed by the kernel for
   memory after 9 min 48 s, and the run went on from its global route.
 - ``btn_csr-rx2``: the first run was stopped before routing to take up a
