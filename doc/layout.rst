@@ -522,14 +522,14 @@ The runs shared the machine in three ways:
      - 53 min 45 s over its steps, 11.1 GB, after two detailed routes of the same run that were killed for memory
      - passed on the second attempt
    * - ``btn_rob-rx2``, four macro columns
-     - 32,242 after synthesis
+     - 34,199
      - 12
-     -
-     -
-     -
-     -
-     -
-     - not run
+     - 35.9 %
+     - 804.6 / 76.2
+     - 1,321.6 / 15.8
+     - 0
+     - 1 h 39 min 37 s over its steps, 13.6 GB, up to global routing beside two other runs
+     - passed
    * - ``btn_core_col``, die 90 um square
      - 5,311
      - 0
