@@ -319,6 +319,10 @@ The runs shared the machine in three ways:
   a CI run on two CPUs. When memory ran short, a detailed route was held
   stopped until another had finished, and the row says so where it
   happened.
+- ``btn_ing``, ``btn_rob-rx2`` and ``btn_ing-rx2`` ran their steps up to
+  global routing side by side on two or three threads, and then their
+  detailed routes one at a time, on three threads (six for
+  ``btn_ing-rx2``). A CI run on three CPUs ran beside ``btn_ing``.
 
 .. list-table::
    :header-rows: 1
@@ -476,15 +480,15 @@ The runs shared the machine in three ways:
      - 0
      - 2 h 0 min 52 s, 13.2 GB, beside two runs up to global routing and a CI run on three CPUs
      - passed on the third attempt
-   * - ``btn_ing-rx2``, die 160 um square
-     - 34,031 after synthesis
+   * - ``btn_ing-rx2``, 120 um core in a 160 um die
+     - 35,632
      - 0
-     -
-     -
-     -
-     -
-     -
-     - not run
+     - 34.4 % of the 120 um core
+     - 526.9 / 55.9
+     - 1,053.7 / 15.1
+     - 0
+     - 1 h 17 min 6 s over its steps, 14.0 GB with six threads in detailed routing, up to global routing beside two other runs
+     - passed
    * - ``btn_lbuf``, four macro columns
      - 14,043
      - 20
@@ -721,9 +725,9 @@ resumed after a detailed route was stopped or killed, were these:
 - ``btn_csr-rx2``: the first run was stopped before routing to take up a
   change of the register block. The second passed.
 
-Detailed routing of the larger units needs 7 GB to more than 17 GB with
-three threads, so those runs must take the machine one at a time. The runs marked not run
-have not been made for lack of machine time.
+Detailed routing of the larger units takes 7 to 17 GB, so we ran those
+routes one at a time. The earlier steps of the last three runs took at most
+1.3 GB each and ran side by side.
 
 Gate level
 ----------

@@ -136,22 +136,20 @@ customer's figures and are not adjusted to results.
 | Units at Z = 64 on their own (now with the parameters that each top gives them), RAMs on macros, ASAP7 slow corner, before placement: statistics, register block, encoder, governor, ingress, LLR buffer | 2.5 ns | worst slack 961.7 ps (statistics), 675.2 ps (registers), 396.7 ps (encoder), 1,138.5 ps (governor), 460.8 ps (ingress, TRX, 149,933 cells after one word register was removed; 158,445 before), 121.3 ps (LLR buffer, RX2, with the write addresses formed ahead of the port grant and the read addresses registered; -94.0 ps before the first change) | `make synth-units` |
 | Gate level: reset from X of the whole TRX top with two cores at Z = 4, hierarchical netlist from the flow (46 distinct modules below the top, 723,268 cells, 45 macros) in Icarus with the platform's cell models | every control output known when reset ends | TVALID, TREADY, PREADY, PSLVERR and the interrupt known on each of the 64 cycles after reset. Build 59 s at 7.0 GB, run 59 s | `make gl-reset` |
 | Gate level: one top-level test on the same netlist in Verilator, with the core, its repeated modules and the larger units as hierarchical blocks | `rates` passes | passed, with the same stimulus and figures as on the RTL (40 frames, ROB peak 25, LLR buffer peak 16). Build 13 min at 3.5 GB at most, with the compiler cache of an earlier build (plan 40 s, the hierarchical blocks and the top 10 min 16 s, C++ 2 min 3 s), `rates` 18 s. From a clean folder the build took 25 min on a machine at a load of 20 to 28 | `make gl-test` |
-| Layout unit by unit at Z = 16 from one config and SDC, ASAP7 WC and BC (see [doc/layout.rst](doc/layout.rst)) | every net routed, no DRC, no negative setup or hold slack | 32 of the 34 runs of `make pnr` passed with every net routed, no router DRC violation and no negative slack: `btn_gov`, `btn_csr`, `btn_csr-rx2`, `btn_stat`, `btn_stat-rx2`, `btn_lbuf`, `btn_lbuf-rx2`, `btn_disp`, `btn_disp-rx2`, `btn_rob`, `btn_rob-rx2`, `btn_ctab_bank`, `btn_ctab_mask`, `btn_ctab_commit`, `btn_ctab_own`, `btn_enc_in`, `btn_enc_acc`, `btn_enc_par`, `btn_enc_out`, `btn_enc_own` and `btn_ing`, and of the core `btn_core_col`, `btn_core_channel`, `btn_core_read`, `btn_core_lane`, `btn_cnu_check`, `btn_cnu_own`, `btn_core_turn`, `btn_core_unload`, `btn_core_map`, `btn_core_code` and `btn_core_own` (figures in doc/layout.rst). `btn_rob` was laid out before one OR gate was added to its read enable. `btn_csr`, `btn_lbuf` and `btn_stat` passed once hold repair could insert buffers up to half the instances (`syn/pnr/repair.tcl`), and `btn_disp` and `btn_disp-rx2` with a 60 ps hold repair margin. Missed after three attempts: `btn_core_stage`, whose third attempt passed CTS and global routing and had finished the first iteration of detailed routing at a peak of 17.0 GB when it was stopped (the second was killed by the kernel for memory in detailed routing, the first stopped in CTS at the hold buffer limit). Globally routed but not yet routed in detail: `btn_ing-rx2` | `make pnr` |
+| Layout unit by unit at Z = 16 from one config and SDC, ASAP7 WC and BC (see [doc/layout.rst](doc/layout.rst)) | every net routed, no DRC, no negative setup or hold slack | 33 of the 34 runs of `make pnr` passed with every net routed, no router DRC violation and no negative slack: `btn_gov`, `btn_csr`, `btn_csr-rx2`, `btn_stat`, `btn_stat-rx2`, `btn_lbuf`, `btn_lbuf-rx2`, `btn_disp`, `btn_disp-rx2`, `btn_rob`, `btn_rob-rx2`, `btn_ctab_bank`, `btn_ctab_mask`, `btn_ctab_commit`, `btn_ctab_own`, `btn_enc_in`, `btn_enc_acc`, `btn_enc_par`, `btn_enc_out`, `btn_enc_own`, `btn_ing` and `btn_ing-rx2`, and of the core `btn_core_col`, `btn_core_channel`, `btn_core_read`, `btn_core_lane`, `btn_cnu_check`, `btn_cnu_own`, `btn_core_turn`, `btn_core_unload`, `btn_core_map`, `btn_core_code` and `btn_core_own` (figures in doc/layout.rst). `btn_rob` was laid out before one OR gate was added to its read enable. `btn_csr`, `btn_lbuf` and `btn_stat` passed once hold repair could insert buffers up to half the instances (`syn/pnr/repair.tcl`), and `btn_disp` and `btn_disp-rx2` with a 60 ps hold repair margin. Missed after three attempts: `btn_core_stage`, whose third attempt passed CTS and global routing and had finished the first iteration of detailed routing at a peak of 17.0 GB when it was stopped (the second was killed by the kernel for memory in detailed routing, the first stopped in CTS at the hold buffer limit). | `make pnr` |
 
 ## Known issues
 
 Features not built yet:
 
-- Layout of some units. The core and the rest of the top are far past
+- Layout of the core's load stage. The core and the rest of the top are far past
   40,000 cells at every size we build, so `make pnr` lays out the units of
   the top and the parts of the core one by one at Z = 16, from
   `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`. The code table, the
   encoder and the check-node unit are past 40,000 cells too and are laid out
-  as their parts and their own logic. 32 of the 34 runs have passed.
+  as their parts and their own logic. 33 of the 34 runs have passed.
   `btn_core_stage` is missed after three attempts. Its third had finished
   the first iteration of detailed routing at 17.0 GB when it was stopped.
-  `btn_ing-rx2` has no result yet. A detailed route of the larger units
-  takes 10 to 17 GB, so only one can run at a time here.
   See [doc/layout.rst](doc/layout.rst).
 - The runs of a unit's own logic turn its parts' pins into ports
   (`syn/pnr/evert.tcl`), so a path between the own logic and a part is
