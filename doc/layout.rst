@@ -7,10 +7,10 @@ The flow reads the RTL with the slang front end and maps the RAM wrappers
 onto the platform's ``fakeram7`` and ``fakeregfile`` macros.
 
 The core and the top are far past the 40,000 cells above which a block may
-be laid out unit by unit, so ``make pnr`` does that. ``PNR_UNIT`` names the unit
-and ``PNR_BUILD`` the build (``trx`` or ``rx2``). The config gives the unit
-the parameters that ``btn_top`` gives it, at ``PNR_Z`` = 16 with two cores
-(``PNR_CORES``). The RX2 build has runs only for the units whose logic
+be laid out unit by unit, so ``make pnr`` does that. ``PNR_UNIT`` names the
+unit and ``PNR_BUILD`` the build (``trx`` or ``rx2``). The config gives the
+unit the parameters that ``btn_top`` gives it, at ``PNR_Z`` = 16 with two
+cores (``PNR_CORES``). The RX2 build has runs only for the units whose logic
 the build changes. These are ``btn_ing`` (half the lanes), ``btn_lbuf`` (two
 write ports), ``btn_disp`` (weighted round robin over two streams),
 ``btn_rob``, ``btn_stat`` and ``btn_csr``. The other units take no build
@@ -75,10 +75,10 @@ does the same below the limit, so they were not run again.
 The dispatcher repairs to a margin of 60 ps (``hold_margin.btn_disp``). With
 25 ps it missed hold at BC by 1.0 ps after routing, on the path from the
 register ``load_rows_r`` straight to the output port ``o_load_rows``. That
-path has no logic. It holds a flop's clock-to-output delay, the hold buffers and the
-wire from the 140 um core at the die's centre to a pin on its edge, about
-110 um away. The routed parasitics gave it 26 ps less delay than the global
-route estimate on which the repair had met the 25 ps margin.
+path has no logic. It holds a flop's clock-to-output delay, the hold buffers
+and the wire from the 140 um core at the die's centre to a pin on its edge,
+about 110 um away. The routed parasitics gave it 26 ps less delay than the
+global route estimate on which the repair had met the 25 ps margin.
 
 Floorplans
 ----------
@@ -279,11 +279,11 @@ Running
    * - ``make gl``
      - ``gl-reset`` and ``gl-test`` (below)
 
-Each run lands in ``build/pnr/unit`` under the name
-``<unit>_<build>_z16`` (``<unit>_z16`` for the core's parts), with its wall-clock time in ``flow_<run>.time`` and
-its report in ``report_<run>_z16.log``. The flow runs with ``NUM_CORES=3``
-(``PNR_JOBS``), and the target prints the run's wall-clock time and peak
-memory from the time file.
+Each run lands in ``build/pnr/unit`` under the name ``<unit>_<build>_z16``
+(``<unit>_z16`` for the core's parts), with its wall-clock time in
+``flow_<run>.time`` and its report in ``report_<run>_z16.log``. The flow
+runs with ``NUM_CORES=3`` (``PNR_JOBS``), and the target prints the run's
+wall-clock time and peak memory from the time file.
 
 ``syn/pnr/report.tcl`` runs in OpenROAD inside the flow's environment
 (``make run``). It loads the final database and its SPEF, prints the worst
@@ -303,7 +303,7 @@ furthest. The figures come from ``syn/pnr/report.tcl`` and the run's time
 file. Slack is the worst over all paths at the corner, in ps. For a run that
 did not reach the end, the cells are those after synthesis.
 
-The runs shared the machine in three ways:
+The runs shared the machine in four ways:
 
 - The early runs, up to the second attempts at ``btn_csr`` and ``btn_lbuf``,
   used four threads and no hold margin, on a machine that other jobs kept at
@@ -725,9 +725,10 @@ resumed after a detailed route was stopped or killed, were these:
 - ``btn_csr-rx2``: the first run was stopped before routing to take up a
   change of the register block. The second passed.
 
-Detailed routing of the larger units takes 7 to 17 GB, so we ran those
-routes one at a time. The earlier steps of the last three runs took at most
-1.3 GB each and ran side by side.
+Detailed routing of the larger units takes 7 to 17 GB, and three such
+routes at once were killed for memory. The last three runs were therefore
+routed one at a time, while their earlier steps, at most 1.3 GB each, ran
+side by side.
 
 Gate level
 ----------

@@ -151,8 +151,9 @@ core.btn_stat = 5 5 105 195
 macros.btn_stat = $(PNR_CONFIG_DIR)/macros.tcl
 
 # The LLR buffer's 20 register files have all their pins on one long edge
-# and carry a 640-bit write bus and a 1,280-bit read bus. macros.tcl stands them in four columns, and
-# the die is sized for the columns, not for the logic.
+# and carry a 640-bit write bus and a 1,280-bit read bus. macros.tcl stands
+# them in four columns, and the die is sized for the columns, not for the
+# logic.
 die.btn_lbuf = 0 0 180 170
 core.btn_lbuf = 5 5 175 165
 macros.btn_lbuf = $(PNR_CONFIG_DIR)/macros.tcl

@@ -4,7 +4,8 @@
 # syn/pnr/config.mk and syn/pnr/constraint.sdc. A run is named by its unit
 # and, for a unit that the RX2 build changes, by the build (btn_disp-rx2).
 # The code table, the encoder and the check-node unit are past 40,000 cells
-# at Z = 16, so their parts and their own logic are laid out instead. The core's parts come last.
+# at Z = 16, so their parts and their own logic are laid out instead. The
+# core's parts come last.
 # report.tcl prints the figures of a routed run and fails on any miss.
 PNR_DIR = $(abspath $(BUILD_DIR))/pnr
 PNR_CONFIG = $(abspath syn/pnr)
