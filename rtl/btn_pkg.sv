@@ -4,6 +4,7 @@ package btn_pkg;
   // BUILDS
   localparam int BUILD_TRX = 0;
   localparam int BUILD_RX2 = 1;
+  localparam int BUILD_FH = 2;  // ID value of the TRX build with HARQ combining
 
   // CODE GEOMETRY
   localparam int NUM_COLS = 40;
@@ -49,6 +50,34 @@ package btn_pkg;
   localparam int STOP_W = 9;  // cycles to a slot's next stop, up to 4 x 10 x 8
   localparam int TUSER_IN_W = 1 + ENTRY_W;  // {stream, MCS entry}
   localparam int TUSER_CW_W = TUSER_IN_W + 1;  // {len_err, stream, MCS entry}
+
+  // HARQ COMBINING (btn_fh)
+  localparam int HARQ_STREAM = 0;
+  localparam int HARQ_PROCS = 16;
+  localparam int PROC_W = 4;
+  localparam int TX_COUNT_W = 2;
+  localparam int TUSER_PROC_LSB = TUSER_IN_W;
+  localparam int TUSER_RETX_BIT = TUSER_IN_W + PROC_W;
+  localparam int TUSER_FH_IN_W = TUSER_IN_W + PROC_W + 1;  // {retx, process, stream, MCS entry}
+
+  // Decision on a receive frame, carried from its header to the egress
+  typedef struct packed {
+    logic [TX_COUNT_W-1:0] tx_count;  // saturates at 3
+    logic                  miss;
+    logic                  combined;
+    logic [PROC_W-1:0]     process;
+  } harq_status_t;
+
+  localparam int HARQ_STATUS_W = $bits(harq_status_t);
+
+  // Header of a good receive frame, handed over at header acceptance
+  typedef struct packed {
+    logic                 retx;
+    logic [PROC_W-1:0]    process;
+    logic                 bank;
+    logic [CODE_W-1:0]    code;
+    logic [SHORTEN_W-1:0] shorten;
+  } harq_hdr_t;
 
   // BUFFERS, GOVERNOR AND DISPATCH POLICY
   localparam int BUF_SLOTS = 16;  // LLR buffer frame slots
@@ -108,6 +137,7 @@ package btn_pkg;
     logic [ITER_W-1:0]    max_iter;
     logic                 early_term;
     logic                 len_err;
+    harq_status_t         harq;  // 0 outside btn_fh
   } frame_desc_t;
 
   // FRAME SETTINGS ON THE LOAD BUS
@@ -144,6 +174,7 @@ package btn_pkg;
   } egress_status_t;
 
   localparam int TUSER_OUT_W = $bits(egress_status_t);
+  localparam int TUSER_FH_OUT_W = TUSER_OUT_W + HARQ_STATUS_W;  // {harq_status_t, egress_status_t}
 
   // GOVERNOR SETTINGS OF ONE STREAM
   typedef struct packed {
@@ -182,6 +213,10 @@ package btn_pkg;
   localparam int STAT_BACKPRESSURE = 4;
   localparam int STAT_ITER_BASE = 5;  // bins for 1 to 8 iterations
   localparam int STAT_COUNTERS = STAT_ITER_BASE + MAX_ITER;
+  localparam int STAT_COMBINED = 13;  // btn_fh, stream 0 only
+  localparam int STAT_COMBINED_FAIL = 14;
+  localparam int STAT_MISS = 15;
+  localparam int STAT_FH_COUNTERS = STAT_MISS + 1;
   localparam int STAT_COUNTER_W = 4;
   localparam int WIN_LOG2_W = 4;
   localparam int WIN_LOG2_MAX = 12;
@@ -196,6 +231,7 @@ package btn_pkg;
     logic               bank;
     logic               len_err;
     logic [FLIP_W-1:0]  out_bits;  // K - S information bits delivered
+    harq_status_t       harq;
   } rob_alloc_t;
 
   // REGISTER MAP (byte addresses)
@@ -230,6 +266,8 @@ package btn_pkg;
   localparam logic [15:0] REG_WIN_MEAN0 = 16'h006C;
   localparam logic [15:0] REG_WIN_MEAN1 = 16'h0070;
   localparam logic [15:0] REG_VERSION = 16'h0074;
+  localparam logic [15:0] REG_HARQ_FLUSH = 16'h0080;  // btn_fh only
+  localparam logic [15:0] REG_HARQ_VALID = 16'h0084;  // btn_fh only
   localparam logic [15:0] REG_STAT_BASE = 16'h1000;
   localparam logic [15:0] REG_CODE_BASE = 16'h0200;
   localparam logic [15:0] REG_CODE_CFG = 16'h0000;  // offsets in a code's block
@@ -265,6 +303,8 @@ package btn_pkg;
   localparam int IRQ_WIN0 = 6;
   localparam int IRQ_WIN1 = 7;
   localparam int IRQ_W = 8;
+  localparam int IRQ_HARQ_MISS = 8;  // btn_fh only
+  localparam int IRQ_FH_W = 9;
 
   localparam logic [7:0] ID_MAGIC = 8'hB7;
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
