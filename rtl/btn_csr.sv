@@ -4,6 +4,7 @@ module btn_csr
 #(
     parameter int Z = 64,
     parameter int BUILD = BUILD_TRX,
+    parameter bit HARQ = 1'b0,
     parameter int NUM_CORES = 8,
     parameter int SLOTS = 4,
     parameter int NUM_CODES = 8,
@@ -47,6 +48,11 @@ module btn_csr
     output logic [NUM_STREAMS-1:0] o_abort_next,
     input  logic [NUM_STREAMS-1:0] i_hdr_err,
     input  logic [NUM_STREAMS-1:0] i_len_err,
+
+    // HARQ PROCESSES
+    output logic [HARQ_PROCS-1:0] o_harq_flush,
+    input  logic [HARQ_PROCS-1:0] i_harq_valid,
+    input  logic                  i_harq_miss,
 
     // CORES AND BUFFERS
     output logic [  NUM_CORES-1:0]                 o_core_park,
@@ -92,16 +98,18 @@ module btn_csr
   localparam int STAT_STREAM_BIT = $clog2(REG_STAT_STREAM_STRIDE);
   localparam int STAT_ENTRY_LSB = $clog2(REG_STAT_ENTRY_STRIDE);
   localparam int STAT_COUNTER_LSB = $clog2(REG_STAT_COUNTER_STRIDE);
+  localparam int ID_BUILD = HARQ ? BUILD_FH : BUILD;
+  localparam int IRQ_BITS = HARQ ? IRQ_FH_W : IRQ_W;
   localparam logic [31:0] ID_VALUE = (32'(SLOTS) << ID_SLOTS_LSB)
                                    | (32'(NUM_CORES) << ID_CORES_LSB)
                                    | (32'(Z) << ID_Z_LSB)
-                                   | (32'(BUILD) << ID_BUILD_LSB)
+                                   | (32'(ID_BUILD) << ID_BUILD_LSB)
                                    | (32'(ID_MAGIC) << ID_MAGIC_LSB);
   localparam logic [31:0] VERSION_VALUE = (32'(VERSION_MAJOR) << VERSION_MAJOR_LSB)
                                         | (32'(VERSION_MINOR) << VERSION_MINOR_LSB);
   localparam logic [31:0] CTRL_WRITABLE = 32'd1 << CTRL_ET_EN_BIT;
   localparam logic [31:0] STREAM_WRITABLE = (32'd1 << NUM_STREAMS) - 32'd1;
-  localparam logic [31:0] IRQ_WRITABLE = (32'd1 << IRQ_W) - 32'd1;
+  localparam logic [31:0] IRQ_WRITABLE = (32'd1 << IRQ_BITS) - 32'd1;
   localparam logic [31:0] PARK_WRITABLE = ((32'd1 << NUM_CORES) - 32'd1) << CORE_PARK_LSB;
   localparam logic [31:0] MCS_WRITABLE = (32'd1 << MCS_W) - 32'd1;
   localparam logic [31:0] THR_WRITABLE = 32'h1F1F_1F1F;
@@ -112,6 +120,7 @@ module btn_csr
   localparam logic [31:0] RSV_ROB_WRITABLE = 32'h0000_7F7F;
   localparam logic [31:0] SNAP_WRITABLE = 32'd1 << STAT_SNAP_TAKE_BIT;
   localparam logic [31:0] WIN_CFG_WRITABLE = 32'h0000_0F0F;
+  localparam logic [31:0] FLUSH_WRITABLE = (32'd1 << HARQ_PROCS) - 32'd1;
 
   // Address windows
   localparam logic [15:0] CODE_WINDOW_MASK = 16'hFE00;
@@ -141,6 +150,9 @@ module btn_csr
   logic sel_snap;
   logic sel_win_cfg;
   logic sel_stat;
+  logic sel_stat_harq;
+  logic sel_flush;
+  logic sel_harq_valid;
   logic sel_ct;
   logic sel_read_only;
   logic mapped;
@@ -172,9 +184,22 @@ module btn_csr
   assign sel_rsv_rob = (i_paddr == REG_RSV_ROB);
   assign sel_snap = (i_paddr == REG_STAT_SNAP);
   assign sel_win_cfg = (i_paddr == REG_WIN_CFG);
+
+  // HARQ registers and the HARQ counters of stream 0
+  if (HARQ) begin : g_harq_decode
+    assign sel_flush = (i_paddr == REG_HARQ_FLUSH);
+    assign sel_harq_valid = (i_paddr == REG_HARQ_VALID);
+    assign sel_stat_harq = (i_paddr[STAT_STREAM_BIT] == 1'(HARQ_STREAM))
+        && (32'(i_paddr[STAT_COUNTER_LSB+:STAT_COUNTER_W]) < STAT_FH_COUNTERS);
+  end else begin : g_no_harq_decode
+    assign sel_flush = 1'b0;
+    assign sel_harq_valid = 1'b0;
+    assign sel_stat_harq = 1'b0;
+  end
+
   assign sel_stat = ((i_paddr & STAT_WINDOW_MASK) == REG_STAT_BASE)
-      && (32'(i_paddr[STAT_COUNTER_LSB+:STAT_COUNTER_W]) < STAT_COUNTERS);
-  assign sel_read_only  = sel_id || (i_paddr == REG_VERSION)
+      && ((32'(i_paddr[STAT_COUNTER_LSB+:STAT_COUNTER_W]) < STAT_COUNTERS) || sel_stat_harq);
+  assign sel_read_only  = sel_id || (i_paddr == REG_VERSION) || sel_harq_valid
                        || (i_paddr == REG_HDR_DROP0) || (i_paddr == REG_HDR_DROP1)
                        || (i_paddr == REG_LEN_ERR0) || (i_paddr == REG_LEN_ERR1)
                        || (i_paddr == REG_CORE_STS) || (i_paddr == REG_LBUF_OCC)
@@ -189,7 +214,8 @@ module btn_csr
                        && (sel_ctrl || sel_abort || sel_irq_status || sel_irq_enable
                            || sel_park || sel_shadow || sel_read_only || sel_ct
                            || sel_gov_thr || sel_gov_lim || sel_weight || sel_rsv_lbuf
-                           || sel_rsv_core || sel_rsv_rob || sel_snap || sel_win_cfg);
+                           || sel_rsv_core || sel_rsv_rob || sel_snap || sel_win_cfg
+                           || sel_flush);
 
   assign shadow_stream = i_paddr[MCS_STREAM_BIT];
   assign shadow_wdata = i_pwdata[MCS_W-1:0];
@@ -209,6 +235,7 @@ module btn_csr
     if (sel_rsv_rob) reserved_err = |(i_pwdata & ~RSV_ROB_WRITABLE);
     if (sel_snap) reserved_err = |(i_pwdata & ~SNAP_WRITABLE);
     if (sel_win_cfg) reserved_err = |(i_pwdata & ~WIN_CFG_WRITABLE);
+    if (sel_flush) reserved_err = |(i_pwdata & ~FLUSH_WRITABLE);
   end
 
   // Field ranges of the policy and window registers
@@ -265,8 +292,8 @@ module btn_csr
 
   // REGISTERS
   logic                                           ctrl_et_r;
-  logic      [      IRQ_W-1:0]                    irq_status_r;
-  logic      [      IRQ_W-1:0]                    irq_enable_r;
+  logic      [   IRQ_BITS-1:0]                    irq_status_r;
+  logic      [   IRQ_BITS-1:0]                    irq_enable_r;
   logic      [NUM_STREAMS-1:0][ERROR_COUNT_W-1:0] hdr_drop_r;
   logic      [NUM_STREAMS-1:0][ERROR_COUNT_W-1:0] len_err_r;
   logic      [  NUM_CORES-1:0]                    park_r;
@@ -350,6 +377,9 @@ module btn_csr
         value[WIN_MEAN_WINDOWS_LSB+:WIN_COUNT_W] = i_win_count[addr[WIN_MEAN_STREAM_BIT]];
       end
       default: begin
+        if (HARQ && (addr == REG_HARQ_VALID)) begin
+          value[HARQ_PROCS-1:0] = i_harq_valid;
+        end
         if ((addr & MCS_WINDOW_MASK) == REG_MCS_SHADOW_BASE) begin
           value = 32'(shadow_r[addr[MCS_STREAM_BIT]][addr[MCS_ENTRY_LSB+:ENTRY_W]]);
         end
@@ -517,7 +547,7 @@ module btn_csr
         ctrl_et_r <= wdata_r[CTRL_ET_EN_BIT];
       end
       if (wr_irq_enable) begin
-        irq_enable_r <= wdata_r[IRQ_W-1:0];
+        irq_enable_r <= wdata_r[IRQ_BITS-1:0];
       end
       if (wr_park) begin
         park_r <= wdata_r[CORE_PARK_LSB+:NUM_CORES];
@@ -584,12 +614,23 @@ module btn_csr
   assign o_win_restart   = win_restart_r;
   assign o_stat_snapshot = wr_snap && wdata_r[STAT_SNAP_TAKE_BIT];
 
+  // HARQ FLUSH
+  // The flush clears the valid flags at the end of the write's access cycle.
+  if (HARQ) begin : g_harq_flush
+    logic wr_flush;
+
+    assign wr_flush     = local_write_r && (addr_r == REG_HARQ_FLUSH);
+    assign o_harq_flush = wr_flush ? wdata_r[HARQ_PROCS-1:0] : '0;
+  end else begin : g_no_harq_flush
+    assign o_harq_flush = '0;
+  end
+
   // INTERRUPT CAUSES
   // A cause that arrives in the cycle of its W1C write stays set.
-  logic [IRQ_W-1:0] irq_events;
-  logic [IRQ_W-1:0] irq_clear;
-  logic [IRQ_W-1:0] irq_status_nxt;
-  logic             irq_r;
+  logic [IRQ_BITS-1:0] irq_events;
+  logic [IRQ_BITS-1:0] irq_clear;
+  logic [IRQ_BITS-1:0] irq_status_nxt;
+  logic                irq_r;
 
   always_comb begin
     irq_events               = '0;
@@ -601,8 +642,11 @@ module btn_csr
     irq_events[IRQ_COMMIT1]  = i_commit_landed[1];
     irq_events[IRQ_WIN0]     = i_win_done[0];
     irq_events[IRQ_WIN1]     = i_win_done[1];
-    irq_clear                = wr_irq_status ? wdata_r[IRQ_W-1:0] : '0;
-    irq_status_nxt           = (irq_status_r & ~irq_clear) | irq_events;
+    if (HARQ) begin
+      irq_events[IRQ_HARQ_MISS] = i_harq_miss;
+    end
+    irq_clear      = wr_irq_status ? wdata_r[IRQ_BITS-1:0] : '0;
+    irq_status_nxt = (irq_status_r & ~irq_clear) | irq_events;
   end
 
   always_ff @(posedge i_clk) begin
@@ -611,7 +655,7 @@ module btn_csr
       irq_r        <= 1'b0;
     end else begin
       irq_status_r <= irq_status_nxt;
-      irq_r        <= |(irq_status_nxt & (wr_irq_enable ? wdata_r[IRQ_W-1:0] : irq_enable_r));
+      irq_r        <= |(irq_status_nxt & (wr_irq_enable ? wdata_r[IRQ_BITS-1:0] : irq_enable_r));
     end
   end
 
@@ -686,6 +730,8 @@ module btn_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ct_req && o_st_req));
   a_irq_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(irq_status_r & irq_enable_r));
+  a_flush_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_harq_flush != '0) |-> o_pready);
   a_shadow_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wr_shadow |-> !i_commit_pending[wr_stream]);

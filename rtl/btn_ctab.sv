@@ -25,6 +25,10 @@ module btn_ctab
     input  logic     [NUM_STREAMS-1:0] i_in_frame,
     input  logic     [NUM_STREAMS-1:0] i_frame_end,
 
+    // BANK OPENED BY CT_WSEL, completion cycle
+    output logic o_bank_open,
+    output logic o_bank_open_bank,
+
     // BANK REFERENCES
     input logic [NUM_STREAMS-1:0] i_ref_inc,
     input logic [NUM_STREAMS-1:0] i_ref_inc_bank,
@@ -424,6 +428,9 @@ module btn_ctab
   assign o_reg_err = err_r || wsel_busy_err;
   assign o_reg_rdata = rdata_r;
 
+  assign o_bank_open = apply && wsel_open;
+  assign o_bank_open_bank = wdata[0];
+
   // OPEN BANK AND COMMIT REQUESTS
   always_comb begin
     open_nxt   = open_r;
@@ -625,6 +632,12 @@ module btn_ctab
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_ref_inc[s] |-> !open_r[i_ref_inc_bank[s]]);
   end
+  a_bank_open_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_bank_open |-> o_reg_ack && !o_reg_err && (kind_r == REQ_WSEL) && (wdata[31:1] == '0));
+  a_bank_open_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_bank_open |-> (open_nxt == (NUM_BANKS'(1) << o_bank_open_bank)));
   a_ack_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reg_ack |=> !o_reg_ack);
   a_ack_has_req :

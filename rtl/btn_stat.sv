@@ -2,7 +2,8 @@
 module btn_stat
   import btn_pkg::*;
 #(
-    parameter int BUILD = BUILD_TRX
+    parameter int BUILD = BUILD_TRX,
+    parameter bit HARQ  = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -19,6 +20,7 @@ module btn_stat
     input logic                         i_out_ready,
     input logic                         i_out_last,
     input egress_status_t               i_out_status,
+    input harq_status_t                 i_out_harq,
     input logic                         i_cw_done,
     input logic           [ENTRY_W-1:0] i_cw_entry,
 
@@ -44,6 +46,8 @@ module btn_stat
   localparam int FRAME_COUNTERS = STAT_COUNTERS - 1;
   localparam int FRAME_INC_W = FLIP_W;
   localparam int FRAME_ITER_BASE = STAT_ITER_BASE - 1;
+  localparam int HARQ_COUNTERS = STAT_FH_COUNTERS - STAT_COUNTERS;
+  localparam int HARQ_FRAME_COUNTERS = FRAME_COUNTERS + HARQ_COUNTERS;
   localparam int WIN_FRAMES_W = WIN_LOG2_MAX + 1;
   localparam int WIN_SUM_W = WIN_LOG2_MAX + ITER_W;
   localparam int MEAN_FRACTION_W = 8;
@@ -123,6 +127,35 @@ module btn_stat
     out_iterations_r <= i_out_status.iterations;
   end
 
+  // HARQ COUNTERS
+  // COMBINED, COMBINED_FAIL and MISS extend stream 0's frame word, because
+  // they count the same delivered frames. The update rate stays at one word a
+  // cycle. A combined frame is also kept out of stream 0's window.
+  logic                                 harq_combined;
+  logic [HARQ_COUNTERS-1:0][STAT_W-1:0] harq_rd_data;
+
+  if (HARQ) begin : g_harq
+    logic [HARQ_COUNTERS-1:0] harq_inc_r;
+    logic                     unused_harq;
+
+    assign unused_harq = ^{i_out_harq.tx_count, i_out_harq.process};
+
+    always_ff @(posedge i_clk) begin
+      harq_inc_r[STAT_COMBINED-STAT_COUNTERS] <= i_out_harq.combined;
+      harq_inc_r[STAT_COMBINED_FAIL-STAT_COUNTERS] <=
+          i_out_harq.combined && !i_out_status.parity_ok;
+      harq_inc_r[STAT_MISS-STAT_COUNTERS] <= i_out_harq.miss;
+    end
+
+    assign harq_combined = harq_inc_r[STAT_COMBINED-STAT_COUNTERS];
+  end else begin : g_no_harq
+    logic unused_harq;
+
+    assign unused_harq   = ^i_out_harq;
+    assign harq_combined = 1'b0;
+    assign harq_rd_data  = '0;
+  end
+
   // BACKPRESSURE
   // Stall cycles add up in flops while a frame is offered or in progress, and
   // the sum goes to the RAM once, when the frame ends. A frame closed by an
@@ -193,8 +226,29 @@ module btn_stat
   logic [NUM_STREAMS-1:0][STAT_W-1:0] flush_rd_data;
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
+    localparam int WORD_COUNTERS = (HARQ && (s == HARQ_STREAM)) ? HARQ_FRAME_COUNTERS
+                                                                : FRAME_COUNTERS;
+
+    logic [WORD_COUNTERS-1:0][FRAME_INC_W-1:0] word_inc;
+    logic [WORD_COUNTERS-1:0][     STAT_W-1:0] word_rd_data;
+
+    if (WORD_COUNTERS > FRAME_COUNTERS) begin : g_harq_word
+      always_comb begin
+        word_inc[FRAME_COUNTERS-1:0] = frame_inc_r[s];
+        for (int k = 0; k < HARQ_COUNTERS; k++) begin
+          word_inc[FRAME_COUNTERS+k] = FRAME_INC_W'(g_harq.harq_inc_r[k]);
+        end
+      end
+
+      assign harq_rd_data = word_rd_data[WORD_COUNTERS-1:FRAME_COUNTERS];
+    end else begin : g_word
+      assign word_inc = frame_inc_r[s];
+    end
+
+    assign frame_rd_data[s] = word_rd_data[FRAME_COUNTERS-1:0];
+
     btn_stat_rmw #(
-        .COUNTERS(FRAME_COUNTERS),
+        .COUNTERS(WORD_COUNTERS),
         .INC_W(FRAME_INC_W),
         .DEPTH(MCS_ENTRIES)
     ) u_frames (
@@ -205,11 +259,11 @@ module btn_stat
         .i_valid(frame_valid_r[s]),
         .i_bank(event_bank_r),
         .i_addr(frame_entry_r[s]),
-        .i_inc(frame_inc_r[s]),
+        .i_inc(word_inc),
         .o_rd_busy(frame_busy[s]),
         .i_rd_en(frame_rd_en[s]),
         .i_rd_addr(i_rd_entry),
-        .o_rd_data(frame_rd_data[s])
+        .o_rd_data(word_rd_data)
     );
 
     btn_stat_rmw #(
@@ -241,6 +295,7 @@ module btn_stat
   logic                      rd_stream_r;
   logic                      rd_backpressure;
   logic                      rd_backpressure_r;
+  logic                      rd_mapped;
   logic                      rd_mapped_r;
   logic [STAT_COUNTER_W-1:0] rd_index;
   logic [STAT_COUNTER_W-1:0] rd_index_r;
@@ -249,6 +304,8 @@ module btn_stat
 
   assign rd_issue = i_rd_req && !rd_data_r && !rd_ack_r && !(|frame_busy) && !(|flush_busy);
   assign rd_backpressure = (i_rd_counter == STAT_COUNTER_W'(STAT_BACKPRESSURE));
+  assign rd_mapped = (32'(i_rd_counter) < STAT_COUNTERS)
+      || (HARQ && (i_rd_stream == 1'(HARQ_STREAM)) && (32'(i_rd_counter) < STAT_FH_COUNTERS));
   assign rd_index = (i_rd_counter < STAT_COUNTER_W'(STAT_BACKPRESSURE)) ? i_rd_counter
                                                                      : i_rd_counter - 1'b1;
 
@@ -273,7 +330,7 @@ module btn_stat
     if (rd_issue) begin
       rd_stream_r       <= i_rd_stream;
       rd_backpressure_r <= rd_backpressure;
-      rd_mapped_r       <= (32'(i_rd_counter) < STAT_COUNTERS);
+      rd_mapped_r       <= rd_mapped;
       rd_index_r        <= rd_index;
     end
     if (rd_data_r) begin
@@ -289,6 +346,13 @@ module btn_stat
       for (int k = 0; k < FRAME_COUNTERS; k++) begin
         if (rd_index_r == STAT_COUNTER_W'(k)) begin
           rd_value = frame_rd_data[rd_stream_r][k];
+        end
+      end
+      if (HARQ) begin
+        for (int k = 0; k < HARQ_COUNTERS; k++) begin
+          if (rd_index_r == STAT_COUNTER_W'(FRAME_COUNTERS + k)) begin
+            rd_value = harq_rd_data[k];
+          end
         end
       end
     end
@@ -324,7 +388,7 @@ module btn_stat
         end
       end
 
-      assign frame       = frame_valid_r[s];
+      assign frame       = frame_valid_r[s] && !((s == HARQ_STREAM) && harq_combined);
       assign sum_nxt     = sum_r + WIN_SUM_W'(out_iterations_r);
       assign window_last = (WIN_FRAMES_W'(1) << log2n_r) - WIN_FRAMES_W'(1);
       assign complete    = frame && (frames_r == window_last);

@@ -32,6 +32,8 @@
 #define BTN_REG_WIN_MEAN0      0x006Cu
 #define BTN_REG_WIN_MEAN1      0x0070u
 #define BTN_REG_VERSION        0x0074u
+#define BTN_REG_HARQ_FLUSH     0x0080u  /* btn_fh only */
+#define BTN_REG_HARQ_VALID     0x0084u  /* btn_fh only */
 #define BTN_REG_GOV_THR(s)     (BTN_REG_GOV_THR0 + (s) * 4u)
 #define BTN_REG_GOV_LIM(s)     (BTN_REG_GOV_LIM0 + (s) * 4u)
 #define BTN_REG_WIN_MEAN(s)    (BTN_REG_WIN_MEAN0 + (s) * 4u)
@@ -65,6 +67,7 @@
 #define BTN_MAX_ROW_BLOCKS 32u
 #define BTN_MAX_ITER      8u
 #define BTN_BUF_SLOTS     16u
+#define BTN_HARQ_PROCS    16u
 
 /* ID */
 #define BTN_ID_MAGIC_SHIFT   0u
@@ -74,6 +77,7 @@
 #define BTN_ID_BUILD_MASK    0x00000F00u
 #define BTN_ID_BUILD_TRX     0u
 #define BTN_ID_BUILD_RX2     1u
+#define BTN_ID_BUILD_FH      2u
 #define BTN_ID_Z_SHIFT       12u
 #define BTN_ID_Z_MASK        0x000FF000u
 #define BTN_ID_CORES_SHIFT   20u
@@ -113,7 +117,9 @@
 #define BTN_IRQ_LEN_ERR(s)   (1u << (2u + (s)))
 #define BTN_IRQ_COMMIT(s)    (1u << (4u + (s)))
 #define BTN_IRQ_WIN(s)       (1u << (6u + (s)))
+#define BTN_IRQ_HARQ_MISS    (1u << 8u)  /* btn_fh only */
 #define BTN_IRQ_ALL          0x000000FFu
+#define BTN_IRQ_ALL_FH       0x000001FFu
 
 /* CORE_PARK and CORE_STS */
 #define BTN_CORE_PARK(c)         (1u << (c))
@@ -181,6 +187,10 @@
 #define BTN_WIN_MEAN_WINDOWS_SHIFT 16u
 #define BTN_WIN_MEAN_WINDOWS_MASK 0xFFFF0000u
 
+/* HARQ_FLUSH and HARQ_VALID: one bit per process */
+#define BTN_HARQ_PROCESS(p)       (1u << (p))
+#define BTN_HARQ_MASK             0x0000FFFFu
+
 /* STAT counters, index k of BTN_REG_STAT(s, e, k) */
 #define BTN_STAT_FRAMES           0u
 #define BTN_STAT_PARITY_FAIL      1u
@@ -189,6 +199,10 @@
 #define BTN_STAT_BACKPRESSURE     4u
 #define BTN_STAT_ITER(n)          (4u + (n))  /* n = 1 to 8 iterations */
 #define BTN_STAT_COUNTERS         13u
+#define BTN_STAT_COMBINED         13u  /* btn_fh, stream 0 only */
+#define BTN_STAT_COMBINED_FAIL    14u
+#define BTN_STAT_MISS             15u
+#define BTN_STAT_FH_COUNTERS      16u
 
 /* CODE[n] +0 */
 #define BTN_CODE_ROWS_SHIFT     0u

@@ -3,6 +3,7 @@ module btn_csr_formal
   import btn_pkg::*;
 #(
     parameter  int BUILD      = BUILD_TRX,
+    parameter  bit HARQ       = 1'b0,
     localparam int Z          = 4,
     localparam int NUM_CORES  = 2,
     localparam int SLOTS      = 2,
@@ -34,6 +35,10 @@ module btn_csr_formal
     input logic [NUM_STREAMS-1:0] i_hdr_err,
     input logic [NUM_STREAMS-1:0] i_len_err,
 
+    // HARQ UNIT
+    input logic [HARQ_PROCS-1:0] i_harq_valid,
+    input logic                  i_harq_miss,
+
     // STATUS INPUTS
     input logic [  NUM_CORES-1:0]                 i_core_busy,
     input logic [NUM_STREAMS-1:0][LBUF_OCC_W-1:0] i_lbuf_occupancy,
@@ -52,6 +57,7 @@ module btn_csr_formal
     input logic                                          i_out_ready,
     input logic                                          i_out_last,
     input egress_status_t                                i_out_status,
+    input harq_status_t                                  i_out_harq,
     input logic                                          i_cw_done,
     input logic           [    ENTRY_W-1:0]              i_cw_entry,
 
@@ -70,6 +76,7 @@ module btn_csr_formal
   localparam logic [15:0] MCS_WINDOW_MASK = 16'hFF80;
   localparam int CT_DATA_BIT = 15;
   localparam int STAT_COUNTER_LSB = 2;
+  localparam int STAT_STREAM_BIT = 10;
 
   typedef logic [31:0] count_t;
 
@@ -97,6 +104,7 @@ module btn_csr_formal
   logic                                            early_term;
   logic      [   NUM_STREAMS-1:0]                  abort;
   logic      [   NUM_STREAMS-1:0]                  abort_next;
+  logic      [    HARQ_PROCS-1:0]                  harq_flush;
   logic      [     NUM_CORES-1:0]                  core_park;
   gov_cfg_t  [   NUM_STREAMS-1:0]                  gov_cfg;
   disp_cfg_t                                       disp_cfg;
@@ -116,6 +124,7 @@ module btn_csr_formal
   btn_csr #(
       .Z(Z),
       .BUILD(BUILD),
+      .HARQ(HARQ),
       .NUM_CORES(NUM_CORES),
       .SLOTS(SLOTS),
       .NUM_CODES(NUM_CODES),
@@ -151,6 +160,9 @@ module btn_csr_formal
       .o_abort_next(abort_next),
       .i_hdr_err(i_hdr_err),
       .i_len_err(i_len_err),
+      .o_harq_flush(harq_flush),
+      .i_harq_valid(i_harq_valid),
+      .i_harq_miss(i_harq_miss),
       .o_core_park(core_park),
       .i_core_busy(i_core_busy),
       .i_lbuf_occupancy(i_lbuf_occupancy),
@@ -175,7 +187,8 @@ module btn_csr_formal
   );
 
   btn_stat #(
-      .BUILD(BUILD)
+      .BUILD(BUILD),
+      .HARQ (HARQ)
   ) u_stat (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -188,6 +201,7 @@ module btn_csr_formal
       .i_out_ready(i_out_ready),
       .i_out_last(i_out_last),
       .i_out_status(i_out_status),
+      .i_out_harq(i_out_harq),
       .i_cw_done(i_cw_done),
       .i_cw_entry(i_cw_entry),
       .i_snapshot(snapshot),
@@ -274,10 +288,14 @@ module btn_csr_formal
   logic local_access;
   logic snap_write;
   logic abort_write;
+  logic flush_write;
+  logic harq_read;
 
+  // btn_fh maps the HARQ counters of stream 0
   assign stat_read = !i_pwrite && (i_paddr[WORD_OFFSET_W-1:0] == '0)
       && ((i_paddr & STAT_WINDOW_MASK) == REG_STAT_BASE)
-      && (32'(i_paddr[STAT_COUNTER_LSB+:STAT_COUNTER_W]) < STAT_COUNTERS);
+      && ((32'(i_paddr[STAT_COUNTER_LSB+:STAT_COUNTER_W]) < STAT_COUNTERS)
+          || (HARQ && !i_paddr[STAT_STREAM_BIT]));
   assign ct_access = (i_paddr[WORD_OFFSET_W-1:0] == '0) && (!i_pwrite || (i_pstrb == 4'hF))
       && ((i_paddr == REG_CT_WSEL) || (i_paddr == REG_COMMIT) || (i_paddr == REG_COMMIT_STS)
           || ((i_paddr & CODE_WINDOW_MASK) == REG_CODE_BASE)
@@ -287,6 +305,9 @@ module btn_csr_formal
       && (i_pwdata == 32'd1);
   assign abort_write = i_pwrite && (i_paddr == REG_ING_ABORT) && (i_pstrb == 4'hF)
       && (i_pwdata[31:NUM_STREAMS] == '0);
+  assign flush_write = HARQ && i_pwrite && (i_paddr == REG_HARQ_FLUSH) && (i_pstrb == 4'hF)
+      && (i_pwdata[31:HARQ_PROCS] == '0);
+  assign harq_read = !i_pwrite && ((i_paddr == REG_HARQ_FLUSH) || (i_paddr == REG_HARQ_VALID));
 
   // TRANSFER SET UP IN RESET
   logic reset_setup_r = 1'b0;
@@ -435,6 +456,26 @@ module btn_csr_formal
     win_log2n_r  <= win_log2n;
   end
 
+  // HARQ STATUS AND MISS CAUSE
+  // HARQ_VALID is read in the setup cycle, or in the PREADY cycle for a
+  // transfer set up in the last reset cycle. A miss sets IRQ bit 8 unless reset is low, and
+  // an accepted W1C write clears it unless a miss comes in the same cycle.
+  logic [HARQ_PROCS-1:0] harq_valid_r;
+  logic                  miss_cause_r;
+  logic                  miss_clear;
+
+  assign miss_clear = done && i_pwrite && (i_paddr == REG_IRQ_STATUS) && (i_pstrb == 4'hF)
+      && (i_pwdata[31:IRQ_FH_W] == '0) && i_pwdata[IRQ_HARQ_MISS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      miss_cause_r <= 1'b0;
+    end else begin
+      miss_cause_r <= i_harq_miss || (miss_cause_r && !miss_clear);
+    end
+    harq_valid_r <= i_harq_valid;
+  end
+
   // PROPERTIES
   count_t counter_stored;
 
@@ -504,6 +545,25 @@ module btn_csr_formal
         assert (abort[s] == (done && abort_write && i_pwdata[s]));
       end
 
+      // a flush comes in the access cycle of an accepted HARQ_FLUSH write and at no other time
+      assert (harq_flush == ((done && flush_write) ? i_pwdata[HARQ_PROCS-1:0] : '0));
+
+      // btn_fh reads HARQ_VALID and a zero HARQ_FLUSH, and the other builds refuse both
+      if (done && harq_read) begin
+        assert (pslverr == !HARQ);
+        if (!HARQ || (i_paddr == REG_HARQ_FLUSH)) begin
+          assert (prdata == '0);
+        end else begin
+          assert (prdata == 32'(reset_done_r ? harq_valid_r : i_harq_valid));
+        end
+      end
+      if (done && i_pwrite && (i_paddr == REG_HARQ_VALID)) begin
+        assert (pslverr);
+      end
+      if (done && i_pwrite && (i_paddr == REG_HARQ_FLUSH) && !HARQ) begin
+        assert (pslverr);
+      end
+
       // snapshots at least two cycles apart and never with a STAT request
       assert (!(snapshot && snapshot_r));
       assert (!(snapshot && st_req));
@@ -537,6 +597,18 @@ module btn_csr_formal
 
       // helper invariants
       assert (count_r == counter_stored);
+      if (u_csr.local_write_r && (u_csr.addr_r == REG_HARQ_FLUSH)) begin
+        assert (done && (i_paddr == u_csr.addr_r) && (i_pwdata == u_csr.wdata_r));
+      end
+      if (HARQ && u_csr.pready_r && !u_csr.reset_take_r && !u_csr.write_r
+          && (u_csr.addr_r == REG_HARQ_VALID)) begin
+        assert (u_csr.prdata_r == 32'(harq_valid_r));
+      end
+      if (reset_done_r) begin
+        assert (!u_csr.reset_take_r);
+      end else begin
+        assert (u_csr.reset_take_r == u_csr.pready_r);
+      end
       if (!waiting_r) begin
         assert (waits_r == '0);
       end
@@ -578,6 +650,15 @@ module btn_csr_formal
     end
   end
 
+  // MISS CAUSE
+  if (HARQ) begin : g_miss
+    always_comb begin
+      if (i_rst_n) begin
+        assert (u_csr.irq_status_r[IRQ_HARQ_MISS] == miss_cause_r);
+      end
+    end
+  end
+
   // REACHABILITY
 `ifdef FORMAL_COVER
   always_comb begin
@@ -592,6 +673,12 @@ module btn_csr_formal
       cover (done && ct_access && (waits_r == WAIT_W'(4)));
       cover (done && ct_access && reset_setup_r);
       cover (abort[1]);
+      if (HARQ) begin
+        cover (harq_flush == '1);
+        cover (done && !i_pwrite && (i_paddr == REG_HARQ_VALID) && (prdata != '0));
+        cover (done && stat_read && (i_paddr[STAT_COUNTER_LSB+:STAT_COUNTER_W] == 4'd15));
+        cover (miss_cause_r && irq);
+      end
       cover ((abort != '0) && reset_setup_r);
       cover (map_shadow[1][0].valid && (32'(map_shadow[1][0].shorten) == max_shorten(Z)));
       cover (done && pslverr && i_pwrite && (i_paddr == (REG_MCS_SHADOW_BASE + 16'(REG_MCS_STREAM_STRIDE)))

@@ -3,7 +3,8 @@ module btn_csr_sva
   import btn_pkg::*;
 #(
     parameter int Z = 64,
-    parameter int NUM_CODES = 8
+    parameter int NUM_CODES = 8,
+    parameter bit HARQ = 1'b0
 ) (
     input logic                                          i_clk,
     input logic                                          i_rst_n,
@@ -52,6 +53,7 @@ module btn_csr_sva
   localparam logic [15:0] MCS_WINDOW_MASK = 16'hFF80;
   localparam int CT_DATA_BIT = 15;
   localparam int STAT_COUNTER_LSB = 2;
+  localparam int STAT_STREAM_BIT = 10;
   localparam int COUNTER_LSB = 2;
   localparam int MAX_SHORTEN = max_shorten(Z);
 
@@ -68,9 +70,11 @@ module btn_csr_sva
 
   assign access = i_psel && i_penable;
   assign done = access && i_pready;
+  // btn_fh maps the HARQ counters of stream 0
   assign stat_read = !i_pwrite && (i_paddr[WORD_OFFSET_W-1:0] == '0)
       && ((i_paddr & STAT_WINDOW_MASK) == REG_STAT_BASE)
-      && (32'(i_paddr[STAT_COUNTER_LSB+:STAT_COUNTER_W]) < STAT_COUNTERS);
+      && ((32'(i_paddr[STAT_COUNTER_LSB+:STAT_COUNTER_W]) < STAT_COUNTERS)
+          || (HARQ && !i_paddr[STAT_STREAM_BIT]));
   assign ct_access = (i_paddr[WORD_OFFSET_W-1:0] == '0) && (!i_pwrite || (i_pstrb == 4'hF))
       && ((i_paddr == REG_CT_WSEL) || (i_paddr == REG_COMMIT) || (i_paddr == REG_COMMIT_STS)
           || ((i_paddr & CODE_WINDOW_MASK) == REG_CODE_BASE)

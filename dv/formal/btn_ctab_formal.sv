@@ -47,6 +47,9 @@ module btn_ctab_formal
 
   // DEVICE UNDER PROOF
   logic                                       reg_ack;
+  logic                                       reg_err;
+  logic                                       bank_open;
+  logic                                       bank_open_bank;
   mcs_map_t  [NUM_STREAMS-1:0]                map_shadow;
   mcs_map_t  [NUM_STREAMS-1:0]                map_active;
   logic      [NUM_STREAMS-1:0]                commit_pending;
@@ -66,13 +69,15 @@ module btn_ctab_formal
       .i_reg_wdata(i_reg_wdata),
       .o_reg_ack(reg_ack),
       .o_reg_rdata(),
-      .o_reg_err(),
+      .o_reg_err(reg_err),
       .i_map_shadow(map_shadow),
       .o_map_active(map_active),
       .o_commit_pending(commit_pending),
       .o_commit_landed(commit_landed),
       .i_in_frame(i_in_frame),
       .i_frame_end(i_frame_end),
+      .o_bank_open(bank_open),
+      .o_bank_open_bank(bank_open_bank),
       .i_ref_inc(i_ref_inc),
       .i_ref_inc_bank(ref_inc_bank),
       .i_ref_dec(i_ref_dec),
@@ -96,9 +101,13 @@ module btn_ctab_formal
   );
 
   // REGISTER MASTER
-  // APB holds a code-table request until its acknowledge and runs one access
-  // at a time, so no shadow write falls inside a code-table access.
-  logic req_hold_r;
+  // APB holds a code-table request and its transfer until the acknowledge and
+  // runs one access at a time, so no shadow write falls inside a code-table
+  // access.
+  logic                  req_hold_r;
+  logic                  reg_write_r;
+  logic [APB_ADDR_W-1:0] reg_addr_r;
+  logic [          31:0] reg_wdata_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -106,11 +115,15 @@ module btn_ctab_formal
     end else begin
       req_hold_r <= i_reg_req && !reg_ack;
     end
+    reg_write_r <= i_reg_write;
+    reg_addr_r  <= i_reg_addr;
+    reg_wdata_r <= i_reg_wdata;
   end
 
   always_comb begin
     if (i_rst_n && req_hold_r) begin
       assume (i_reg_req);
+      assume ({i_reg_write, i_reg_addr, i_reg_wdata} == {reg_write_r, reg_addr_r, reg_wdata_r});
     end
   end
 
@@ -207,6 +220,7 @@ module btn_ctab_formal
   // Block masks are written only by an applied CODE, layer-order or CT_DATA
   // request, and only in the open bank. The request kinds are the code
   // table's own encoding.
+  localparam logic [3:0] KIND_WSEL = 4'd1;
   localparam logic [3:0] KIND_CODE_CFG = 4'd4;
   localparam logic [3:0] KIND_ORDER_HI = 4'd6;
   localparam logic [3:0] KIND_CT_DATA = 4'd8;
@@ -245,6 +259,25 @@ module btn_ctab_formal
       reg_ack_r  <= reg_ack;
     end
     shadow_r <= map_shadow;
+  end
+
+  // BANK OPENED BY CT_WSEL
+  // A CT_WSEL write of 0 or 1 that the code table accepts opens that bank at
+  // the end of its acknowledge cycle.
+  logic wsel_open;
+  logic opened_r;
+  logic opened_bank_r;
+
+  assign wsel_open = reg_ack && !reg_err && i_reg_write && (i_reg_addr == REG_CT_WSEL)
+      && (i_reg_wdata[31:1] == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      opened_r <= 1'b0;
+    end else begin
+      opened_r <= wsel_open;
+    end
+    opened_bank_r <= i_reg_wdata[0];
   end
 
   // PROPERTIES
@@ -287,6 +320,23 @@ module btn_ctab_formal
         assert (i_reg_req);
       end
 
+      // a bank opens with each accepted CT_WSEL write of 0 or 1, and at no other time
+      assert (bank_open == wsel_open);
+      if (bank_open) begin
+        assert (bank_open_bank == i_reg_wdata[0]);
+        assert (!busy[bank_open_bank]);
+      end
+      if (opened_r) begin
+        assert (u_ctab.open_r == (NUM_BANKS'(1) << opened_bank_r));
+      end
+
+      // helper invariants of the request in the code table
+      if (u_ctab.state_r != 2'd0) begin
+        assert (req_hold_r);
+        assert (u_ctab.write_r == reg_write_r);
+        assert ((u_ctab.kind_r == KIND_WSEL) == (reg_addr_r == REG_CT_WSEL));
+      end
+
       // a pending commit lands in the cycle of its stream's frame boundary
       // and becomes pending only in the cycle after an acknowledge
       for (int s = 0; s < NUM_STREAMS; s++) begin
@@ -307,6 +357,9 @@ module btn_ctab_formal
     if (i_rst_n) begin
       cover (i_enc_ref_dec && (held_r[i_enc_ref_dec_bank] == COUNT_W'(1)));
       cover (shift_write[0]);
+      cover (bank_open && bank_open_bank);
+      cover (reg_ack && reg_err && i_reg_write && (i_reg_addr == REG_CT_WSEL)
+             && (i_reg_wdata == 32'd1));
     end
   end
 `endif

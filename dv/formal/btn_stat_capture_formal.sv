@@ -4,6 +4,7 @@ module btn_stat_capture_formal
   import btn_stat_tap_pkg::*;
 #(
     parameter int BUILD  = BUILD_TRX,
+    parameter bit HARQ   = 1'b0,
     parameter int STREAM = 0
 ) (
     input logic i_clk,
@@ -21,6 +22,7 @@ module btn_stat_capture_formal
     input logic                         i_out_ready,
     input logic                         i_out_last,
     input egress_status_t               i_out_status,
+    input harq_status_t                 i_out_harq,
     input logic                         i_cw_done,
     input logic           [ENTRY_W-1:0] i_cw_entry,
 
@@ -37,7 +39,8 @@ module btn_stat_capture_formal
     input logic [ENTRY_W-1:0] i_watch_entry
 );
 
-  localparam int FRAME_COUNTERS = STAT_COUNTERS - 1;
+  localparam bit HARQ_WATCHED = HARQ && (STREAM == HARQ_STREAM);
+  localparam int FRAME_COUNTERS = (HARQ_WATCHED ? STAT_FH_COUNTERS : STAT_COUNTERS) - 1;
   localparam int MACRO_WIDTH = 64;  // fakeregfile_64x64 tiles of the frame RAM
   localparam int FRAME_COLUMNS = (FRAME_COUNTERS * STAT_W + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int WIN_FRAMES_W = WIN_LOG2_MAX + 1;
@@ -53,7 +56,7 @@ module btn_stat_capture_formal
 
   function automatic word_t add(input word_t left, input word_t right);
     word_t sum;
-    for (int k = 0; k < FRAME_COUNTERS; k++) begin
+    for (int k = 0; k < TAP_COUNTERS; k++) begin
       sum[k] = left[k] + right[k];
     end
     return sum;
@@ -94,7 +97,8 @@ module btn_stat_capture_formal
   logic [     STAT_W-1:0]                  rd_data;
 
   btn_stat #(
-      .BUILD(BUILD)
+      .BUILD(BUILD),
+      .HARQ (HARQ)
   ) u_stat (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -107,6 +111,7 @@ module btn_stat_capture_formal
       .i_out_ready(i_out_ready),
       .i_out_last(i_out_last),
       .i_out_status(i_out_status),
+      .i_out_harq(i_out_harq),
       .i_cw_done(i_cw_done),
       .i_cw_entry(i_cw_entry),
       .i_snapshot(i_snapshot),
@@ -212,6 +217,12 @@ module btn_stat_capture_formal
       for (int iter = 1; iter <= MAX_ITER; iter++) begin
         frame_inc[frame_index(STAT_ITER_BASE+iter-1)] =
             count_t'(32'(i_out_status.iterations) == iter);
+      end
+      if (HARQ_WATCHED) begin
+        frame_inc[frame_index(STAT_COMBINED)] = count_t'(i_out_harq.combined);
+        frame_inc[frame_index(STAT_COMBINED_FAIL)] =
+            count_t'(i_out_harq.combined && !i_out_status.parity_ok);
+        frame_inc[frame_index(STAT_MISS)] = count_t'(i_out_harq.miss);
       end
     end
     if (encoded) begin
@@ -347,7 +358,7 @@ module btn_stat_capture_formal
           .u_ram.g_macro.g_row[0].g_col[c].g_64x64.u_macro.u_model.mem_r[watch_entry_r];
     end
 
-    assign stored[FRAMES][b] = frame_word[FRAME_COUNTERS*STAT_W-1:0];
+    assign stored[FRAMES][b] = word_t'(frame_word[FRAME_COUNTERS*STAT_W-1:0]);
     assign stored[BACKPRESSURE][b] = word_t'(u_stat.g_stream[STREAM].u_backpressure.g_bank[b]
         .u_ram.g_flops.mem_r[watch_entry_r]);
   end
@@ -407,7 +418,7 @@ module btn_stat_capture_formal
 
   // WINDOWED MEAN
   // The window of the watched stream is followed from its frame deliveries on
-  // the egress port.
+  // the egress port. In btn_fh a combined frame of stream 0 stays out of it.
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_window
     if ((s == 0) || (BUILD == BUILD_RX2)) begin : g_kept
       logic                      frame;
@@ -429,7 +440,8 @@ module btn_stat_capture_formal
       logic   [  WIN_LOG2_W-1:0] unit_log2n;
       logic   [      ITER_W-1:0] unit_iterations;
 
-      assign frame = i_out_valid && i_out_ready && i_out_last && (i_out_status.stream == 1'(s));
+      assign frame = i_out_valid && i_out_ready && i_out_last && (i_out_status.stream == 1'(s))
+          && !(HARQ && (s == HARQ_STREAM) && i_out_harq.combined);
       assign frames_nxt = (i_win_restart ? '0 : frames_r) + 1'b1;
       assign sum_nxt = (i_win_restart ? '0 : sum_r) + count_t'(i_out_status.iterations);
       assign complete = frame && (32'(frames_nxt) == (32'd1 << i_win_log2n[s]));
@@ -464,7 +476,7 @@ module btn_stat_capture_formal
         iterations_r <= i_out_status.iterations;
       end
 
-      assign unit_frame  = u_stat.g_stream[s].u_frames.i_valid;
+      assign unit_frame  = u_stat.g_window[s].g_kept.frame;
       assign unit_frames = u_stat.g_window[s].g_kept.frames_r;
       assign unit_sum    = u_stat.g_window[s].g_kept.sum_r;
       assign unit_log2n  = u_stat.g_window[s].g_kept.log2n_r;
@@ -536,20 +548,23 @@ module btn_stat_capture_formal
   assign unit_rd_backpressure = u_stat.rd_backpressure_r;
   assign unit_rd_mapped = u_stat.rd_mapped_r;
   assign unit_rd_index = u_stat.rd_index_r;
-  assign unit_frame_rd_data = u_stat.g_stream[STREAM].u_frames.o_rd_data;
+  assign unit_frame_rd_data = word_t'(u_stat.g_stream[STREAM].u_frames.o_rd_data);
   assign unit_flush_rd_data = u_stat.g_stream[STREAM].u_backpressure.o_rd_data;
 
   // PROPERTIES
   logic   rd_watched;
+  logic   rd_mapped;
   count_t rd_expected;
 
   assign rd_watched = (i_rd_stream == watch_stream) && (i_rd_entry == watch_entry_r);
+  assign rd_mapped = (32'(i_rd_counter) < STAT_COUNTERS)
+      || (HARQ && (i_rd_stream == 1'(HARQ_STREAM)));
 
   always_comb begin
     rd_expected = '0;
     if (32'(i_rd_counter) == STAT_BACKPRESSURE) begin
       rd_expected = flush_completed_r;
-    end else if (32'(i_rd_counter) < STAT_COUNTERS) begin
+    end else if (rd_mapped) begin
       rd_expected = frame_completed_r[frame_index(32'(i_rd_counter))];
     end
   end
@@ -562,7 +577,7 @@ module btn_stat_capture_formal
       end
 
       // a read of an unmapped counter returns 0
-      if (rd_ack && (32'(i_rd_counter) >= STAT_COUNTERS)) begin
+      if (rd_ack && !rd_mapped) begin
         assert (rd_data == '0);
       end
 
@@ -574,7 +589,7 @@ module btn_stat_capture_formal
       if (unit_rd_data) begin
         assert (unit_rd_stream == i_rd_stream);
         assert (unit_rd_backpressure == (32'(i_rd_counter) == STAT_BACKPRESSURE));
-        assert (unit_rd_mapped == (32'(i_rd_counter) < STAT_COUNTERS));
+        assert (unit_rd_mapped == rd_mapped);
         if (32'(i_rd_counter) < STAT_BACKPRESSURE) begin
           assert (unit_rd_index == i_rd_counter);
         end
@@ -625,8 +640,27 @@ module btn_stat_capture_formal
     if (i_rst_n) begin
       cover (rd_ack && rd_watched && (rd_data != '0) && (32'(i_rd_counter) == STAT_BACKPRESSURE));
       cover (rd_ack && rd_watched && (rd_data != '0) && (32'(i_rd_counter) == STAT_CORRECTED));
-      cover (win_done[NUM_STREAMS-1]);
       cover (closing && stall);
+    end
+  end
+
+  // The cover run of RX2 reaches the window of stream 1, and btn_fh its HARQ counters
+  if (!HARQ) begin : g_window_cover
+    always_comb begin
+      if (i_rst_n) begin
+        cover (win_done[NUM_STREAMS-1]);
+      end
+    end
+  end
+
+  if (HARQ_WATCHED) begin : g_harq_cover
+    always_comb begin
+      if (i_rst_n) begin
+        cover (rd_ack && rd_watched && (rd_data != '0) && (32'(i_rd_counter) == STAT_COMBINED_FAIL));
+        cover (rd_ack && rd_watched && (rd_data != '0) && (32'(i_rd_counter) == STAT_MISS));
+        cover (u_stat.g_stream[HARQ_STREAM].u_frames.i_valid
+               && !u_stat.g_window[HARQ_STREAM].g_kept.frame);
+      end
     end
   end
 `endif

@@ -2,7 +2,7 @@
 package btn_stat_tap_pkg;
   import btn_pkg::*;
 
-  localparam int TAP_COUNTERS = STAT_COUNTERS - 1;  // counters of the widest unit
+  localparam int TAP_COUNTERS = STAT_FH_COUNTERS - 1;  // counters of the widest unit (btn_fh)
   localparam int TAP_BANKS = 2;
 
   typedef logic [TAP_COUNTERS-1:0][STAT_W-1:0] tap_word_t;

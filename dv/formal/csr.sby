@@ -1,22 +1,26 @@
 [tasks]
-trx
-rx2
-cover
+trx proof
+rx2 proof
+fh proof
+cover reach
+coverfh reach
 
 [options]
-~cover: mode prove
-~cover: depth 2
-cover: mode cover
-cover: depth 12
+proof: mode prove
+proof: depth 2
+reach: mode cover
+reach: depth 12
 
 [engines]
-~cover: smtbmc bitwuzla
-cover: smtbmc yices
+proof: smtbmc bitwuzla
+reach: smtbmc yices
 
 [script]
 trx: read_slang -D SYNTHESIS btn_pkg.sv btn_macro_1r1w_model.sv fakeregfile_64x64.sv fakeregfile_128x64.sv btn_ram_1r1w.sv btn_stat_rmw.sv btn_stat.sv btn_csr.sv btn_csr_formal.sv --top btn_csr_formal -GBUILD=0
 rx2: read_slang -D SYNTHESIS btn_pkg.sv btn_macro_1r1w_model.sv fakeregfile_64x64.sv fakeregfile_128x64.sv btn_ram_1r1w.sv btn_stat_rmw.sv btn_stat.sv btn_csr.sv btn_csr_formal.sv --top btn_csr_formal -GBUILD=1
+fh: read_slang -D SYNTHESIS btn_pkg.sv btn_macro_1r1w_model.sv fakeregfile_64x64.sv fakeregfile_128x64.sv btn_ram_1r1w.sv btn_stat_rmw.sv btn_stat.sv btn_csr.sv btn_csr_formal.sv --top btn_csr_formal -GBUILD=0 -GHARQ=1
 cover: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_macro_1r1w_model.sv fakeregfile_64x64.sv fakeregfile_128x64.sv btn_ram_1r1w.sv btn_stat_rmw.sv btn_stat.sv btn_csr.sv btn_csr_formal.sv --top btn_csr_formal -GBUILD=1
+coverfh: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_macro_1r1w_model.sv fakeregfile_64x64.sv fakeregfile_128x64.sv btn_ram_1r1w.sv btn_stat_rmw.sv btn_stat.sv btn_csr.sv btn_csr_formal.sv --top btn_csr_formal -GBUILD=0 -GHARQ=1
 prep -top btn_csr_formal
 
 [files]

@@ -3,6 +3,7 @@ module btn_csr_tb;
   import btn_pkg::*;
 
   parameter int BUILD = BUILD_TRX;
+  parameter bit HARQ = 1'b0;
   parameter int NUM_CORES = 8;
 
   localparam int Z = 16;
@@ -10,6 +11,7 @@ module btn_csr_tb;
   localparam int ROB_DEPTH = 72;
   localparam int TIMEOUT = 50;
   localparam int RESPONSE_DELAY = 2;  // cycles from a request to its acknowledge
+  localparam logic [HARQ_PROCS-1:0] HARQ_VALID_VALUE = 16'hC35A;
 
   logic                                           clk = 1'b0;
   logic                                           rst_n = 1'b0;
@@ -31,6 +33,8 @@ module btn_csr_tb;
   logic                                           early_term;
   logic      [   NUM_STREAMS-1:0]                 abort;
   logic      [   NUM_STREAMS-1:0]                 abort_next;
+  logic      [    HARQ_PROCS-1:0]                 harq_flush;
+  logic                                           harq_miss = 1'b0;
   logic      [     NUM_CORES-1:0]                 core_park;
   gov_cfg_t  [   NUM_STREAMS-1:0]                 gov_cfg;
   disp_cfg_t                                      disp_cfg;
@@ -50,6 +54,7 @@ module btn_csr_tb;
   btn_csr #(
       .Z(Z),
       .BUILD(BUILD),
+      .HARQ(HARQ),
       .NUM_CORES(NUM_CORES),
       .SLOTS(SLOTS),
       .NUM_CODES(8),
@@ -85,6 +90,9 @@ module btn_csr_tb;
       .o_abort_next(abort_next),
       .i_hdr_err('0),
       .i_len_err('0),
+      .o_harq_flush(harq_flush),
+      .i_harq_valid(HARQ_VALID_VALUE),
+      .i_harq_miss(harq_miss),
       .o_core_park(core_park),
       .i_core_busy('0),
       .i_lbuf_occupancy({5'd2, 5'd1}),
@@ -128,19 +136,33 @@ module btn_csr_tb;
   // Pulses seen outside the transfer that should cause them are counted.
   int snapshots = 0;
   int restarts = 0;
+  int flushes = 0;
 
   always @(posedge clk) begin
     if (rst_n && stat_snapshot) snapshots++;
     if (rst_n && win_restart) restarts++;
+    if (rst_n && (harq_flush != '0)) flushes++;
   end
+
+  // Causes 0 and 1 are the WIN causes of the streams, and cause 2 is a HARQ miss
+  task automatic raise_cause(input int cause);
+    if (cause >= NUM_STREAMS) harq_miss = 1'b1;
+    else if (cause >= 0) win_done[cause] = 1'b1;
+  endtask
+
+  task automatic clear_causes();
+    win_done  = '0;
+    harq_miss = 1'b0;
+  endtask
 
   // TRANSFERS
   int log_fd;
 
   task automatic transfer(input bit write, input logic [15:0] addr, input logic [31:0] data,
-                          input bit setup_in_reset, input int win_pulse);
+                          input bit setup_in_reset, input int cause);
     int waits = 0;
     bit snap_seen;
+    logic [HARQ_PROCS-1:0] flush_seen;
     logic [NUM_STREAMS-1:0] next_seen;
     logic [NUM_STREAMS-1:0] abort_seen;
     psel    = 1'b1;
@@ -160,13 +182,15 @@ module btn_csr_tb;
     end
     snap_seen  = stat_snapshot;
     abort_seen = abort;
-    if (win_pulse >= 0) win_done[win_pulse] = 1'b1;
-    $fdisplay(log_fd, "%s %h %h %h %0d %0d %0d %0d %0d", write ? "W" : "R", addr,
-              write ? data : prdata, pslverr, waits, snap_seen, next_seen, snapshots, restarts);
+    flush_seen = harq_flush;
+    raise_cause(cause);
+    $fdisplay(log_fd, "%s %h %h %h %0d %0d %0d %0d %0d %h %0d", write ? "W" : "R", addr,
+              write ? data : prdata, pslverr, waits, snap_seen, next_seen, snapshots, restarts,
+              flush_seen, flushes);
     @(negedge clk);
-    win_done = '0;
-    psel     = 1'b0;
-    penable  = 1'b0;
+    clear_causes();
+    psel    = 1'b0;
+    penable = 1'b0;
     $fdisplay(log_fd, "O %h %h %h %h %h %h %h %0d %0d", gov_cfg[0], gov_cfg[1], disp_cfg,
               win_log2n, core_park, early_term, irq, win_restart, abort_seen);
   endtask
@@ -202,15 +226,15 @@ module btn_csr_tb;
           transfer(op == "RSTW", 16'(addr), data, 1'b1, -1);
         end
         "WIN": begin
-          win_done[extra] = 1'b1;
+          raise_cause(extra);
           @(negedge clk);
-          win_done = '0;
+          clear_causes();
           @(negedge clk);
         end
         default: $fatal(1, "unknown command %s", op);
       endcase
     end
-    $fdisplay(log_fd, "E %0d %0d", snapshots, restarts);
+    $fdisplay(log_fd, "E %0d %0d %0d", snapshots, restarts, flushes);
     $fclose(log_fd);
     $finish;
   end

@@ -3,10 +3,12 @@ module btn_stat_tb;
   import btn_pkg::*;
 
   parameter int BUILD = BUILD_TRX;
+  parameter bit HARQ = 1'b0;
 
   localparam int RESET_CYCLES = 4;
   localparam int DRAIN_CYCLES = 8;
-  localparam int READS_PER_WINDOW = NUM_STREAMS * MCS_ENTRIES * STAT_COUNTERS;
+  localparam int READ_COUNTERS = HARQ ? STAT_FH_COUNTERS : STAT_COUNTERS;
+  localparam int READS_PER_WINDOW = NUM_STREAMS * MCS_ENTRIES * READ_COUNTERS;
 
   logic                                                 clk = 1'b0;
   logic                                                 rst_n = 1'b0;
@@ -19,6 +21,7 @@ module btn_stat_tb;
   logic                                                 out_ready = 1'b0;
   logic                                                 out_last = 1'b0;
   egress_status_t                                       out_status = '0;
+  harq_status_t                                         out_harq = '0;
   logic                                                 cw_done = 1'b0;
   logic           [       ENTRY_W-1:0]                  cw_entry = '0;
   logic                                                 snapshot = 1'b0;
@@ -55,7 +58,8 @@ module btn_stat_tb;
   endfunction
 
   btn_stat #(
-      .BUILD(BUILD)
+      .BUILD(BUILD),
+      .HARQ (HARQ)
   ) u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
@@ -68,6 +72,7 @@ module btn_stat_tb;
       .i_out_ready(out_ready),
       .i_out_last(out_last),
       .i_out_status(out_status),
+      .i_out_harq(out_harq),
       .i_cw_done(cw_done),
       .i_cw_entry(cw_entry),
       .i_snapshot(snapshot),
@@ -169,6 +174,7 @@ module btn_stat_tb;
       out_ready   = ordy[0];
       out_last    = ol[0];
       out_status  = egress_status_t'(status[TUSER_OUT_W-1:0]);
+      out_harq    = harq_status_t'(status[TUSER_OUT_W+:HARQ_STATUS_W]);
       cw_done     = cw[0];
       cw_entry    = ENTRY_W'(cwe);
       snapshot    = snap[0];
@@ -190,9 +196,9 @@ module btn_stat_tb;
         read_index++;
         ack_seen = 1'b1;
       end else if (reading && !rd_req) begin
-        rd_stream     = 1'(read_index / (MCS_ENTRIES * STAT_COUNTERS));
-        rd_entry      = ENTRY_W'((read_index / STAT_COUNTERS) % MCS_ENTRIES);
-        rd_counter    = STAT_COUNTER_W'(read_index % STAT_COUNTERS);
+        rd_stream     = 1'(read_index / (MCS_ENTRIES * READ_COUNTERS));
+        rd_entry      = ENTRY_W'((read_index / READ_COUNTERS) % MCS_ENTRIES);
+        rd_counter    = STAT_COUNTER_W'(read_index % READ_COUNTERS);
         rd_req        = 1'b1;
         request_cycle = cycle;
       end

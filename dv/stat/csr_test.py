@@ -13,7 +13,9 @@ CORE_PARK, CORE_STS, LBUF_OCC, ROB_OCC = 0x30, 0x34, 0x38, 0x3C
 GOV_THR0, GOV_THR1, GOV_LIM0, GOV_LIM1, GOV_STS = 0x40, 0x44, 0x48, 0x4C, 0x50
 DISP_WEIGHT, RSV_LBUF, RSV_CORE, RSV_ROB = 0x54, 0x58, 0x5C, 0x60
 STAT_SNAP, WIN_CFG, WIN_MEAN0, WIN_MEAN1, VERSION = 0x64, 0x68, 0x6C, 0x70, 0x74
+HARQ_FLUSH, HARQ_VALID = 0x80, 0x84
 STAT = 0x1000
+BUILD_IDS = {"trx": 0, "rx2": 1, "fh": 2}
 Z, SLOTS, ROB_DEPTH = 16, 4, 72
 VERSION_VALUE = 1 << 8  # MAJOR 1, MINOR 0
 STAT_WAITS = 2  # the stand-in answers as the statistics unit does
@@ -23,6 +25,8 @@ LBUF_VALUE = 1 | 2 << 8 | 3 << 16
 ROB_VALUE = 5 | 9 << 16
 GOV_STS_VALUE = 5 | 7 << 8
 WIN_MEAN_VALUES = {WIN_MEAN0: 0x123 | 0x1111 << 16, WIN_MEAN1: 0x456 | 0x2222 << 16}
+HARQ_VALID_VALUE = 0xC35A
+MISS_CAUSE = 2  # causes 0 and 1 are WIN0 and WIN1
 
 
 def stat_value(addr):
@@ -39,6 +43,7 @@ class Model:
 
     def __init__(self, build, cores):
         self.build = build
+        self.fh = build == "fh"
         self.cores = cores
         self.ranged = {
             GOV_THR0: fields([0, 8, 16, 24], 5, 0, 16),
@@ -51,15 +56,19 @@ class Model:
             RSV_ROB: fields([0, 8], 7, 0, ROB_DEPTH // 2),
             WIN_CFG: fields([0, 8], 4, 0, 12),
         }
-        self.masks = {CTRL: 1, ING_ABORT: 3, IRQ_STATUS: 0xFF, IRQ_ENABLE: 0xFF,
-                      CORE_PARK: (1 << cores) - 1, STAT_SNAP: 1}
+        irq_mask = 0x1FF if self.fh else 0xFF
+        self.masks = {CTRL: 1, ING_ABORT: 3, IRQ_STATUS: irq_mask, IRQ_ENABLE: irq_mask,
+                      CORE_PARK: (1 << cores) - 1, STAT_SNAP: 1, HARQ_FLUSH: 0xFFFF}
         for addr, field_list in self.ranged.items():
             self.masks[addr] = sum(((1 << w) - 1) << s for s, w, _, _ in field_list)
         self.read_only = {ID, HDR_DROP0, HDR_DROP1, LEN_ERR0, LEN_ERR1, CORE_STS, LBUF_OCC,
                           ROB_OCC, GOV_STS, WIN_MEAN0, WIN_MEAN1, VERSION}
+        if self.fh:
+            self.read_only.add(HARQ_VALID)
         self.code_table = {CT_WSEL, COMMIT, COMMIT_STS}
         self.snapshots = 0
         self.restarts = 0
+        self.flushes = 0
         self.reset()
 
     def reset(self):
@@ -67,8 +76,11 @@ class Model:
                        STAT_SNAP: 0, GOV_THR0: 0x0F0D0B09, GOV_THR1: 0x0F0D0B09,
                        GOV_LIM0: 0x00022346, GOV_LIM1: 0x00022346, DISP_WEIGHT: 0x0101,
                        RSV_LBUF: 0x0404, RSV_CORE: 0x0808, RSV_ROB: 0x1010, WIN_CFG: 0x0606}
+        if self.fh:
+            self.values[HARQ_FLUSH] = 0
         self.abort = 0
         self.restart = 0
+        self.flush = 0
 
     def kind(self, addr):
         if addr & 3:
@@ -77,13 +89,14 @@ class Model:
             return "local"
         if addr in self.code_table:
             return "table"
-        if STAT <= addr < STAT + 0x800 and (addr >> 2 & 0xF) < 13:
-            return "stat"
+        if STAT <= addr < STAT + 0x800:
+            counter, stream = addr >> 2 & 0xF, addr >> 10 & 1
+            if counter < 13 or (self.fh and stream == 0):
+                return "stat"
         return None
 
     def id_value(self):
-        return 0xB7 | (1 if self.build == "rx2" else 0) << 8 | Z << 12 | self.cores << 20 \
-            | SLOTS << 28
+        return 0xB7 | BUILD_IDS[self.build] << 8 | Z << 12 | self.cores << 20 | SLOTS << 28
 
     def read(self, addr):
         """(data, err, wait states allowed)"""
@@ -97,6 +110,8 @@ class Model:
         fixed = {ID: self.id_value(), LBUF_OCC: LBUF_VALUE, ROB_OCC: ROB_VALUE,
                  GOV_STS: GOV_STS_VALUE, CORE_STS: self.values[CORE_PARK],
                  VERSION: VERSION_VALUE, ING_ABORT: 0, STAT_SNAP: 0, **WIN_MEAN_VALUES}
+        if self.fh:
+            fixed.update({HARQ_FLUSH: 0, HARQ_VALID: HARQ_VALID_VALUE})
         if addr in fixed:
             return fixed[addr], 0, False
         return self.values.get(addr, 0), 0, False
@@ -114,11 +129,18 @@ class Model:
                 return 1
         return 0
 
+    def raise_cause(self, cause):
+        if cause < MISS_CAUSE:
+            self.values[IRQ_STATUS] |= 1 << (6 + cause)
+        elif self.fh:
+            self.values[IRQ_STATUS] |= 1 << 8
+
     def write(self, addr, data, cause=None):
         """(err, wait states allowed, snapshot pulse)"""
         err = self.write_error(addr, data)
         self.abort = 0
         self.restart = 0
+        self.flush = 0
         kind = self.kind(addr)
         snap = 0
         if not err and kind == "local":
@@ -128,12 +150,14 @@ class Model:
                 self.abort = data
             elif addr == STAT_SNAP:
                 snap = data & 1
+            elif addr == HARQ_FLUSH:
+                self.flush = data
             else:
                 self.values[addr] = data
             if addr == WIN_CFG:
                 self.restart = 1
         if cause is not None:
-            self.values[IRQ_STATUS] |= 1 << (6 + cause)
+            self.raise_cause(cause)
         return err, kind in ("table", "stat"), snap
 
     def outputs(self):
@@ -220,6 +244,48 @@ def commands(seed, model):
                 addr = rng.choice([CTRL, STAT_SNAP, WIN_CFG, GOV_THR1, CORE_PARK, RSV_ROB])
                 cmds.append((op, addr, random_field_value(rng, model, addr, True), -1))
                 cmds.append(("R", addr, 0, -1))
+        if model.fh and rng.random() < 0.2:
+            cmds += harq_step(rng)
+    return cmds
+
+
+def harq_step(rng):
+    """Flushes, HARQ_VALID, the miss cause and the HARQ counters of btn_fh."""
+    roll = rng.random()
+    if roll < 0.35:
+        data = rng.randrange(1 << 16)
+        if rng.random() < 0.2:
+            data |= 1 << rng.randint(16, 31)
+        return [("W", HARQ_FLUSH, data, -1), ("R", HARQ_FLUSH, 0, -1)]
+    if roll < 0.5:
+        return [("W", HARQ_VALID, rng.randrange(1 << 32), -1), ("R", HARQ_VALID, 0, -1)]
+    if roll < 0.65:
+        return [("WIN", 0, 0, MISS_CAUSE), ("R", IRQ_STATUS, 0, -1)]
+    if roll < 0.8:
+        # A W1C write meeting a new miss or WIN cause
+        return [("W", IRQ_STATUS, rng.choice([0x100, 0x1C0, 0x1FF, 0x40]),
+                 rng.choice([0, 1, MISS_CAUSE])), ("R", IRQ_STATUS, 0, -1)]
+    s, e, k = rng.randint(0, 1), rng.randint(0, 15), rng.randint(13, 15)
+    return [("R", STAT + 1024 * s + 64 * e + 4 * k, 0, -1)]
+
+
+def harq_commands():
+    """The HARQ addresses and IRQ bit 8, with the same list for every build."""
+    cmds = [("R", ID, 0, -1)]
+    for addr in (HARQ_FLUSH, HARQ_VALID):
+        cmds += [("R", addr, 0, -1), ("W", addr, 0, -1), ("W", addr, 0x8001, -1),
+                 ("W", addr, 0x10000, -1), ("R", addr, 0, -1)]
+    cmds += [("W", IRQ_ENABLE, 0x100, -1), ("R", IRQ_ENABLE, 0, -1),
+             ("W", IRQ_ENABLE, 0x1C0, -1), ("R", IRQ_ENABLE, 0, -1),
+             ("WIN", 0, 0, MISS_CAUSE), ("R", IRQ_STATUS, 0, -1),
+             ("W", IRQ_STATUS, 0x100, -1), ("R", IRQ_STATUS, 0, -1),
+             ("W", IRQ_STATUS, 0x100, MISS_CAUSE), ("R", IRQ_STATUS, 0, -1),
+             ("W", IRQ_STATUS, 0x1FF, -1), ("R", IRQ_STATUS, 0, -1),
+             ("RSTR", HARQ_VALID, 0, -1), ("RSTW", HARQ_FLUSH, 0x00FF, -1)]
+    for s in (0, 1):
+        for k in (12, 13, 14, 15):
+            cmds.append(("R", STAT + 1024 * s + 64 * 9 + 4 * k, 0, -1))
+    cmds.append(("W", STAT + 4 * 14, 0, -1))
     return cmds
 
 
@@ -230,7 +296,7 @@ def check(cmds, log_path, model):
     index = 0
     for op, addr, data, extra in cmds:
         if op == "WIN":
-            model.values[IRQ_STATUS] |= 1 << (6 + extra)
+            model.raise_cause(extra)
             continue
         if op in ("RSTR", "RSTW"):
             model.reset()
@@ -249,7 +315,7 @@ def check(cmds, log_path, model):
         else:
             expected_data, err, may_wait = model.read(addr)
             snap, next_abort = 0, 0
-            model.abort = model.restart = 0
+            model.abort = model.restart = model.flush = 0
         if err:
             expected_data = data if write else 0
         model.snapshots += snap
@@ -274,6 +340,12 @@ def check(cmds, log_path, model):
         if (got_snaps, got_restarts) != (snapshots_before, restarts_before):
             failures.append(f"{where}: {got_snaps} snapshots and {got_restarts} restarts "
                             f"before it, expected {snapshots_before} and {restarts_before}")
+        if model.fh:
+            got_flush, got_flushes = int(seen[9], 16), int(seen[10])
+            if (got_flush, got_flushes) != (model.flush, model.flushes):
+                failures.append(f"{where}: flush {got_flush:04x} after {got_flushes} flushes, "
+                                f"expected {model.flush:04x} after {model.flushes}")
+            model.flushes += model.flush != 0
         got_out = [int(x, 16) for x in out[1:8]] + [int(out[8]), int(out[9])]
         if got_out != model.outputs():
             failures.append(f"{where}: outputs {[hex(x) for x in got_out]}, expected "
@@ -283,6 +355,8 @@ def check(cmds, log_path, model):
                                                                     model.restarts):
         failures.append(f"end line {end}, expected {model.snapshots} snapshots and "
                         f"{model.restarts} restarts")
+    elif model.fh and int(end[3]) != model.flushes:
+        failures.append(f"end line {end}, expected {model.flushes} flushes")
     return failures, counts
 
 
@@ -296,12 +370,13 @@ def main():
     passed = failed = 0
     for sim in args.sim:
         build, binary = sim.split("=", 1)
-        for seed in args.seeds:
-            name = f"csr_{build}_seed{seed}"
+        runs = [(f"csr_{build}_seed{seed}", seed, commands(seed, Model(build, 8)))
+                for seed in args.seeds]
+        runs.append((f"csr_{build}_harq", 1, harq_commands()))
+        for name, seed, cmds in runs:
             folder = args.build_dir / name
             folder.mkdir(parents=True, exist_ok=True)
             cmd_path, log_path = folder / "cmd.txt", folder / "sim.log"
-            cmds = commands(seed, Model(build, 8))
             cmd_path.write_text("".join(f"{op} {addr:x} {data:x} {extra}\n"
                                         for op, addr, data, extra in cmds))
             log_path.unlink(missing_ok=True)

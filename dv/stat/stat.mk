@@ -32,14 +32,16 @@ stat_cov = $(if $(STAT_COVERAGE),--coverage-line --coverage-user --output-groups
 
 .PHONY: stat-test stat-flags-force
 
-# One simulator per build (trx, rx2). The old binary goes first, so a failed
-# build leaves none to run and the test fails.
+# One simulator per build (trx, rx2 and fh, which is TRX with HARQ). The old
+# binary goes first, so a failed build leaves none to run and the test fails.
+stat_params = -GBUILD=$(if $(filter rx2,$(1)),1,0) $(if $(filter fh,$(1)),-GHARQ=1)
+
 $(STAT_OUT)/%/obj/btn_stat_tb: $(STAT_SOURCES) $(addprefix $(STAT_ROOT)/,$(STAT_COV_SOURCES)) \
   $(STAT_OUT)/%/flags
 	rm -f $@
 	mkdir -p $(STAT_OUT)/$*
 	cd $(STAT_ROOT) && $(VERILATOR) $(STAT_FLAGS) --top-module btn_stat_tb \
-	  -GBUILD=$(if $(filter rx2,$*),1,0) $(STAT_RTL) dv/stat/btn_stat_tb.sv $(call stat_cov,stat) \
+	  $(call stat_params,$*) $(STAT_RTL) dv/stat/btn_stat_tb.sv $(call stat_cov,stat) \
 	  --Mdir $(STAT_OUT)/$*/obj -o btn_stat_tb \
 	  > $(STAT_OUT)/$*/build.log 2>&1 || (tail -40 $(STAT_OUT)/$*/build.log; exit 1)
 
@@ -50,7 +52,7 @@ $(STAT_OUT)/%/obj/btn_csr_tb: $(CSR_SOURCES) $(addprefix $(STAT_ROOT)/,$(STAT_CO
 	rm -f $@
 	mkdir -p $(STAT_OUT)/$*
 	cd $(STAT_ROOT) && $(VERILATOR) $(STAT_FLAGS) --top-module btn_csr_tb \
-	  -GBUILD=$(if $(filter rx2,$*),1,0) $(CSR_RTL) dv/stat/btn_csr_tb.sv $(call stat_cov,csr) \
+	  $(call stat_params,$*) $(CSR_RTL) dv/stat/btn_csr_tb.sv $(call stat_cov,csr) \
 	  --Mdir $(STAT_OUT)/$*/obj -o btn_csr_tb \
 	  > $(STAT_OUT)/$*/build_csr.log 2>&1 || (tail -40 $(STAT_OUT)/$*/build_csr.log; exit 1)
 
@@ -61,12 +63,12 @@ $(STAT_OUT)/%/flags: stat-flags-force
 	@echo '$(STAT_COVERAGE)' | cmp -s - $@ || echo '$(STAT_COVERAGE)' > $@
 
 # Both runners go first, so a failure of one still reports the other
-stat-test: $(foreach b,trx rx2,$(STAT_OUT)/$(b)/obj/btn_stat_tb $(STAT_OUT)/$(b)/obj/btn_csr_tb)
+stat-test: $(foreach b,trx rx2 fh,$(STAT_OUT)/$(b)/obj/btn_stat_tb $(STAT_OUT)/$(b)/obj/btn_csr_tb)
 	cd $(STAT_ROOT) && status=0; \
 	$(PYTHON) dv/stat/stat_test.py --build-dir $(STAT_OUT)/runs \
 	  --seeds $(STAT_SEEDS) --sim trx=$(STAT_OUT)/trx/obj/btn_stat_tb \
-	  --sim rx2=$(STAT_OUT)/rx2/obj/btn_stat_tb || status=1; \
+	  --sim rx2=$(STAT_OUT)/rx2/obj/btn_stat_tb --sim fh=$(STAT_OUT)/fh/obj/btn_stat_tb || status=1; \
 	$(PYTHON) dv/stat/csr_test.py --build-dir $(STAT_OUT)/runs \
 	  --seeds $(STAT_SEEDS) --sim trx=$(STAT_OUT)/trx/obj/btn_csr_tb \
-	  --sim rx2=$(STAT_OUT)/rx2/obj/btn_csr_tb || status=1; \
+	  --sim rx2=$(STAT_OUT)/rx2/obj/btn_csr_tb --sim fh=$(STAT_OUT)/fh/obj/btn_csr_tb || status=1; \
 	exit $$status

@@ -9,20 +9,35 @@ import sys
 STREAMS = 2
 ENTRIES = 16
 COUNTERS = 13
+FH_COUNTERS = 16  # btn_fh adds COMBINED, COMBINED_FAIL and MISS
 FRAMES, PARITY_FAIL, CORRECTED, GOV_CUT, BACKPRESSURE, ITER_BASE = 0, 1, 2, 3, 4, 5
+COMBINED, COMBINED_FAIL, MISS = 13, 14, 15
+HARQ_STREAM = 0
+BUILD_SEEDS = {"trx": 0, "rx2": 1, "fh": 64}  # added to twice the seed
 MASK32 = (1 << 32) - 1
 MASK16 = (1 << 16) - 1
 READ_CYCLES = 4  # request, issue, data, acknowledge and the free cycle, rounded up
-READS_PER_WINDOW = STREAMS * ENTRIES * COUNTERS
 DRAIN_CYCLES = 20  # no new beats or frames at the end, so the testbench can stop the sources
 WIN_DONE_LATENCY = 1  # o_win_done, counted from the cycle of the last egress beat
 WIN_MEAN_LATENCY = 2  # first cycle in which WIN_MEAN shows the window
 MAX_READ_WAIT = 4  # cycles from the read request to its acknowledge
 
 
-def status_word(stream, entry, flips, iterations, parity_ok, gov_cut, len_err):
+def status_word(stream, entry, flips, iterations, parity_ok, gov_cut, len_err, harq=0):
     return (stream | entry << 1 | flips << 5 | iterations << 17 | parity_ok << 21
-            | gov_cut << 22 | len_err << 23)
+            | gov_cut << 22 | len_err << 23 | harq << 24)
+
+
+def harq_word(process, combined, miss, count):
+    return process | combined << 4 | miss << 5 | count << 6
+
+
+def read_counters(fh):
+    return FH_COUNTERS if fh else COUNTERS
+
+
+def reads_per_window(fh):
+    return STREAMS * ENTRIES * read_counters(fh)
 
 
 # STIMULUS
@@ -69,9 +84,10 @@ class InputPort:
 class Egress:
     """Delivered frames: one beat a cycle in a burst, or frames of up to three beats with stalls."""
 
-    def __init__(self, rng, rx2, entries):
+    def __init__(self, rng, rx2, entries, fh=False):
         self.rng = rng
         self.rx2 = rx2
+        self.fh = fh
         self.entries = entries
         self.left = 0
         self.status = 0
@@ -84,8 +100,16 @@ class Egress:
         gov_cut = int(not parity_ok and iterations < 8 and rng.random() < 0.5)
         flips = rng.choice([0, rng.randint(0, 4095), 4095])
         stream = rng.randint(0, 1) if self.rx2 else 0
-        return status_word(stream, rng.choice(self.entries), flips, iterations, parity_ok,
-                           gov_cut, int(rng.random() < 0.1))
+        entry = rng.choice(self.entries)
+        len_err = int(rng.random() < 0.1)
+        harq = 0
+        if self.fh:
+            # Fresh, combined and missed frames in about equal numbers
+            kind = rng.choice(["fresh", "combined", "miss"])
+            count = rng.randint(2, 3) if kind == "combined" else 1
+            harq = harq_word(rng.randrange(16), int(kind == "combined"), int(kind == "miss"),
+                             count)
+        return status_word(stream, entry, flips, iterations, parity_ok, gov_cut, len_err, harq)
 
     def step(self, mode):
         rng = self.rng
@@ -110,14 +134,14 @@ class Egress:
         return int(valid), int(ready), last, self.status
 
 
-def make_plan(rng, rx2):
+def make_plan(rng, rx2, fh):
     """Phases, snapshots, window restarts and read windows."""
     phases = []
     cycle = 0
     snapshots = []
     restarts = {0: (2, 3)}
     reads = [5]
-    gap = READS_PER_WINDOW * READ_CYCLES + 40
+    gap = reads_per_window(fh) * READ_CYCLES + 40
     cycle = gap
     for round_index in range(6):
         narrow = round_index % 2 == 0
@@ -160,15 +184,15 @@ def make_plan(rng, rx2):
     return phases, snapshots, restarts, reads, cycle
 
 
-def generate(seed, rx2, stim_path, reads_path):
+def generate(seed, rx2, stim_path, reads_path, fh=False):
     rng = random.Random(seed)
-    phases, snapshots, restarts, reads, total = make_plan(rng, rx2)
+    phases, snapshots, restarts, reads, total = make_plan(rng, rx2, fh)
     narrow_entries = [3, 3, 3, 7]
     all_entries = list(range(ENTRIES))
     lines = []
     events = []
     ports = [InputPort(rng, all_entries), InputPort(rng, all_entries)]
-    egress = Egress(rng, rx2, all_entries)
+    egress = Egress(rng, rx2, all_entries, fh)
     snapshot_set = set(snapshots)
     log2n = (2, 3)
     last_abort = -10
@@ -223,8 +247,9 @@ def generate(seed, rx2, stim_path, reads_path):
 class Reference:
     """Counts and windows from the specification, cycle by cycle."""
 
-    def __init__(self, rx2):
+    def __init__(self, rx2, fh=False):
         self.rx2 = rx2
+        self.fh = fh
         self.live = self.zero()
         self.intervals = [self.zero()]  # interval 0 is the all-zero view before a snapshot
         self.in_frame = [False, False]
@@ -241,9 +266,9 @@ class Reference:
         self.burst = 0
         self.previous_words = set()
 
-    @staticmethod
-    def zero():
-        return [[[0] * COUNTERS for _ in range(ENTRIES)] for _ in range(STREAMS)]
+    def zero(self):
+        counters = read_counters(self.fh)
+        return [[[0] * counters for _ in range(ENTRIES)] for _ in range(STREAMS)]
 
     def add(self, stream, entry, counter, value):
         if value:
@@ -283,7 +308,14 @@ class Reference:
         self.add(stream, entry, CORRECTED, flips)
         self.add(stream, entry, GOV_CUT, gov_cut)
         self.add(stream, entry, ITER_BASE + iterations - 1, 1)
-        if stream == 0 or self.rx2:
+        combined = 0
+        if self.fh and stream == HARQ_STREAM:
+            combined = status >> 28 & 1
+            self.add(stream, entry, COMBINED, combined)
+            self.add(stream, entry, COMBINED_FAIL, combined & (1 - parity_ok))
+            self.add(stream, entry, MISS, status >> 29 & 1)
+        # A combined frame stays out of the window
+        if (stream == 0 or self.rx2) and not combined:
             window = self.windows[stream]
             window["sum"] += iterations
             window["frames"] += 1
@@ -328,8 +360,8 @@ class Reference:
 
 # CHECK
 
-def check(events, floods, log_path, rx2):
-    model = Reference(rx2)
+def check(events, floods, log_path, rx2, fh=False):
+    model = Reference(rx2, fh)
     for now, event in enumerate(events):
         model.cycle(now, event)
     snapshot_cycles = [c for c, e in enumerate(events) if e[5]]
@@ -382,7 +414,7 @@ def check(events, floods, log_path, rx2):
         failures.append("the simulation log has no end line")
     elif ended[1]:
         failures.append("the last read window did not finish")
-    expected_reads = READS_PER_WINDOW * len(window_starts)
+    expected_reads = reads_per_window(fh) * len(window_starts)
     if reads != expected_reads or len(window_starts) < 2:
         failures.append(f"{reads} reads checked in {len(window_starts)} windows, "
                         f"expected {expected_reads}")
@@ -420,12 +452,13 @@ def main():
     for sim in args.sim:
         build, binary = sim.split("=", 1)
         rx2 = build == "rx2"
+        fh = build == "fh"
         for seed in args.seeds:
             name = f"{build}_seed{seed}"
             folder = args.build_dir / name
             folder.mkdir(parents=True, exist_ok=True)
             stim, reads, log = folder / "stim.txt", folder / "reads.txt", folder / "sim.log"
-            events, floods = generate(seed * 2 + int(rx2), rx2, stim, reads)
+            events, floods = generate(seed * 2 + BUILD_SEEDS[build], rx2, stim, reads, fh)
             log.unlink(missing_ok=True)
             run = subprocess.run([binary, f"+stim={stim}", f"+reads={reads}", f"+log={log}",
                                   "+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
@@ -434,7 +467,7 @@ def main():
             if run.returncode != 0 or not log.exists():
                 failures, figures = [f"simulator exit {run.returncode}, see {folder}/run.out"], {}
             else:
-                failures, figures = check(events, floods, log, rx2)
+                failures, figures = check(events, floods, log, rx2, fh)
             if failures:
                 failed += 1
                 print(f"FAIL {name}")

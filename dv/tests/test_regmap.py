@@ -43,7 +43,7 @@ PAIRS += [(f"BTN_REG_MCS_{kind}({s}, {e})",
 PAIRS += [(f"BTN_REG_STAT({s}, {e}, {k})",
            f"REG_STAT_BASE + {s} * REG_STAT_STREAM_STRIDE + {e} * REG_STAT_ENTRY_STRIDE"
            f" + {k} * REG_STAT_COUNTER_STRIDE")
-          for s, e, k in ((1, 0, 0), (0, 1, 0), (0, 0, 1), (1, 15, 12))]
+          for s, e, k in ((1, 0, 0), (0, 1, 0), (0, 0, 1), (1, 15, 12), (0, 15, 15))]
 PAIRS += [(f"BTN_REG_CT_DATA({n}, {r}, {c})",
            f"REG_CT_DATA_BASE + {n} * REG_CT_DATA_CODE_STRIDE + {r} * REG_CT_DATA_ROW_STRIDE"
            f" + {c} * REG_CT_DATA_COL_STRIDE")
@@ -60,11 +60,13 @@ PAIRS += [
     ("BTN_MAX_ROW_BLOCKS", "MAX_ROW_BLOCKS"),
     ("BTN_MAX_ITER", "MAX_ITER"),
     ("BTN_BUF_SLOTS", "BUF_SLOTS"),
+    ("BTN_HARQ_PROCS", "HARQ_PROCS"),
     ("BTN_ID_MAGIC", "ID_MAGIC"),
     ("BTN_VERSION_MAJOR", "VERSION_MAJOR"),
     ("BTN_VERSION_MINOR", "VERSION_MINOR"),
     ("BTN_ID_BUILD_TRX", "BUILD_TRX"),
     ("BTN_ID_BUILD_RX2", "BUILD_RX2"),
+    ("BTN_ID_BUILD_FH", "BUILD_FH"),
     ("BTN_CT_WSEL_BANK0", "WSEL_BANK0"),
     ("BTN_CT_WSEL_BANK1", "WSEL_BANK1"),
     ("BTN_CT_WSEL_NONE", "WSEL_NONE"),
@@ -74,6 +76,10 @@ PAIRS += [
     ("BTN_STAT_GOV_CUT", "STAT_GOV_CUT"),
     ("BTN_STAT_BACKPRESSURE", "STAT_BACKPRESSURE"),
     ("BTN_STAT_COUNTERS", "STAT_COUNTERS"),
+    ("BTN_STAT_COMBINED", "STAT_COMBINED"),
+    ("BTN_STAT_COMBINED_FAIL", "STAT_COMBINED_FAIL"),
+    ("BTN_STAT_MISS", "STAT_MISS"),
+    ("BTN_STAT_FH_COUNTERS", "STAT_FH_COUNTERS"),
     ("BTN_CODE_LAYER_BITS", "LAYER_W"),
     ("BTN_CODE_ORDER_LO_LAYERS", "32 / LAYER_W"),
     ("BTN_CT_DATA_NO_BLOCK", "SHIFT_NONE"),
@@ -94,6 +100,10 @@ PAIRS += [
     ("BTN_COMMIT_STS_PENDING(0) | BTN_COMMIT_STS_PENDING(1)", "field(0, NUM_STREAMS)"),
     ("BTN_ING_ABORT_STREAM(0) | BTN_ING_ABORT_STREAM(1)", "field(0, NUM_STREAMS)"),
     ("BTN_IRQ_ALL", "field(0, IRQ_W)"),
+    ("BTN_IRQ_ALL_FH", "field(0, IRQ_FH_W)"),
+    ("BTN_IRQ_HARQ_MISS", "field(IRQ_HARQ_MISS, 1)"),
+    ("BTN_HARQ_MASK", "field(0, HARQ_PROCS)"),
+    (" | ".join(f"BTN_HARQ_PROCESS({p})" for p in range(16)), "field(0, HARQ_PROCS)"),
     ("BTN_LBUF_OCC_STREAM0_SHIFT", "0"),
     ("BTN_LBUF_OCC_STREAM1_SHIFT", "BYTE_LANE_W"),
     ("BTN_LBUF_OCC_PEAK_SHIFT", "LBUF_OCC_PEAK_LSB"),
