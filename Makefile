@@ -23,7 +23,7 @@ endif
 # Every shipped build at the product size and the layout size, and at the
 # proof size with two cores of two slots, two codes a bank and eight ROB
 # entries.
-BUILDS := trx rx2
+BUILDS := trx rx2 fh
 LINT_Z := 64 16 4
 LINT_RUNS := $(foreach build,$(BUILDS),$(foreach z,$(LINT_Z),$(build).$(z)))
 LINT_WAIVERS := $(RTL_DIR)/lint/btn.vlt
@@ -50,7 +50,7 @@ SLANG_FLAGS := -Wextra -Wunassigned-variable -Wundriven-port -Wno-useless-cast \
 # top.Z.cores, where a top of core means btn_core alone. read_slang ties an
 # undriven variable to x, which check does not report, so slang's own driver
 # analysis runs first.
-ELAB_RUNS := trx.64.8 rx2.64.8 trx.4.2 rx2.4.2 core.16.1
+ELAB_RUNS := trx.64.8 rx2.64.8 fh.64.8 trx.4.2 rx2.4.2 fh.4.2 core.16.1
 
 .PHONY: all ci lint elab test coverage model synth synth-core synth-units clean
 
@@ -110,7 +110,9 @@ export TOPTB_BUILD := $(abspath $(BUILD_DIR))/toptb
 export STAT_BUILD := $(abspath $(BUILD_DIR))/stat
 export ENC_BUILD := $(abspath $(BUILD_DIR))/enctb
 export DISP_BUILD := $(abspath $(BUILD_DIR))/disptb
-SUITE_FILES := dv/core/core.mk dv/enc/enc.mk dv/stat/stat.mk dv/top/top.mk dv/disp/disp.mk
+export HARQ_BUILD := $(abspath $(BUILD_DIR))/harqtb
+SUITE_FILES := dv/core/core.mk dv/enc/enc.mk dv/stat/stat.mk dv/top/top.mk dv/disp/disp.mk \
+  dv/harq/harq.mk
 
 # The Z = 16 builds of the unit and top-level testbenches and the statistics
 # benches are built with coverage, and each run leaves its own data file. The
@@ -141,7 +143,8 @@ mutants: $(foreach c,$(filter $(CORE_COVERAGE:%=z%_%),$(CORE_CONFIGS)),$(CORE_BU
 MISSING_SUITES := $(filter-out $(wildcard $(SUITE_FILES)),$(SUITE_FILES))
 TEST_SUITES := $(if $(wildcard dv/top/top.mk),toptb-test) \
   $(if $(wildcard dv/enc/enc.mk),enc-test) $(if $(wildcard dv/core/core.mk),core-test) \
-  $(if $(wildcard dv/stat/stat.mk),stat-test) $(if $(wildcard dv/disp/disp.mk),disp-test) model-test
+  $(if $(wildcard dv/stat/stat.mk),stat-test) $(if $(wildcard dv/disp/disp.mk),disp-test) \
+  $(if $(wildcard dv/harq/harq.mk),harq-test) model-test
 
 test: $(TEST_SUITES)
 ifneq ($(MISSING_SUITES),)
@@ -186,6 +189,7 @@ coverage: $(if $(filter ci test,$(MAKECMDGOALS))$(COV_MISSING),test)
 # OUTSIDE CI
 model:
 	PYTHONPATH=dv/model $(PYTHON) -m btn_model.accuracy
+	PYTHONPATH=dv/model $(PYTHON) -m btn_model.chase
 
 # The core and the tops are timed apart at Z = 64, because a flat run does not
 # fit the machine. Every distinct module of the core (syn/core/modules) and

@@ -115,6 +115,7 @@ module btn_disp
       take_alloc[s].entry      = take_desc[s].entry;
       take_alloc[s].bank       = take_desc[s].bank;
       take_alloc[s].len_err    = take_desc[s].len_err;
+      take_alloc[s].harq       = take_desc[s].harq;
       take_alloc[s].out_bits   = (FLIP_W'(NUM_COLS) - FLIP_W'(take_cfg[s].rows)) << Z_SHIFT;
       take_alloc[s].out_bits   = take_alloc[s].out_bits - FLIP_W'(take_desc[s].shorten);
     end

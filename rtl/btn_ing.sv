@@ -6,8 +6,10 @@ module btn_ing
     parameter int LANES = 8 * Z,
     parameter int PORT_STREAM = 0,
     parameter int LBUF_SLOTS = 16,
+    parameter bit HARQ = 1'b0,
     localparam int LBUF_SLOT_W = $clog2(LBUF_SLOTS),
-    localparam int KEEP_W = LANES * LLR_W / 8
+    localparam int KEEP_W = LANES * LLR_W / 8,
+    localparam int TUSER_W = HARQ ? TUSER_FH_IN_W : TUSER_IN_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -18,7 +20,7 @@ module btn_ing
     input  logic [LANES*LLR_W-1:0] i_llr_tdata,
     input  logic [     KEEP_W-1:0] i_llr_tkeep,
     input  logic                   i_llr_tlast,
-    input  logic [ TUSER_IN_W-1:0] i_llr_tuser,
+    input  logic [    TUSER_W-1:0] i_llr_tuser,
 
     // HEADER LOOKUP
     input mcs_map_t                                 i_map,
@@ -36,6 +38,13 @@ module btn_ing
     // ERROR EVENTS
     output logic o_hdr_err,
     output logic o_len_err,
+
+    // HARQ DECISION AND INVALIDATION
+    output logic                      o_harq_hdr_valid,
+    output harq_hdr_t                 o_harq_hdr,
+    input  harq_status_t              i_harq_status,
+    output logic                      o_harq_drop,
+    output logic         [PROC_W-1:0] o_harq_drop_process,
 
     // LBUF SLOT ALLOCATION
     input  logic                   i_alloc_valid,
@@ -88,7 +97,7 @@ module btn_ing
   btn_mcs_lookup #(
       .STREAM(PORT_STREAM)
   ) u_lookup (
-      .i_tuser   (i_llr_tuser),
+      .i_tuser   (i_llr_tuser[TUSER_IN_W-1:0]),
       .i_accept  (hdr_accept),
       .i_map     (i_map),
       .i_code_cfg(i_code_cfg),
@@ -110,7 +119,8 @@ module btn_ing
   assign hdr_last_beat   = BEAT_W'(hdr_last_pos >> LANE_SHIFT);
   assign hdr_last_groups = GROUP_CNT_W'(hdr_last_pos[LANE_SHIFT-1:3]) + 1'b1;
 
-  frame_desc_t hdr_desc;
+  frame_desc_t  hdr_desc;
+  harq_status_t hdr_harq;  // decision of this header, 0 without HARQ
 
   always_comb begin
     hdr_desc            = '0;
@@ -122,6 +132,7 @@ module btn_ing
     hdr_desc.punct      = hdr_entry.punct;
     hdr_desc.max_iter   = hdr_entry.max_iter;
     hdr_desc.early_term = i_early_term;
+    hdr_desc.harq       = hdr_harq;
   end
 
   // Length checks
@@ -191,6 +202,44 @@ module btn_ing
       last_beat_r   <= hdr_last_beat;
       last_groups_r <= hdr_last_groups;
     end
+  end
+
+  // HARQ HEADER AND DROP
+  // A frame is dropped in the cycle its length error shows or an abort closes
+  // it. An abort past the last beat drops the frame a second time, which
+  // does no harm.
+  if (HARQ) begin : g_harq
+    logic [PROC_W-1:0] hdr_process;
+    logic [PROC_W-1:0] process_r;
+    logic              good_frame;
+
+    assign hdr_process = i_llr_tuser[TUSER_PROC_LSB+:PROC_W];
+    assign good_frame  = (state_r == PORT_GOOD) || (state_r == PORT_OVER);
+
+    always_ff @(posedge i_clk) begin
+      if (good_start) begin
+        process_r <= hdr_process;
+      end
+    end
+
+    assign hdr_harq            = i_harq_status;
+    assign o_harq_hdr_valid    = good_start;
+    assign o_harq_hdr.retx     = i_llr_tuser[TUSER_RETX_BIT];
+    assign o_harq_hdr.process  = hdr_process;
+    assign o_harq_hdr.bank     = hdr_entry.bank;
+    assign o_harq_hdr.code     = hdr_entry.code;
+    assign o_harq_hdr.shorten  = hdr_entry.shorten;
+    assign o_harq_drop         = (beat_valid && beat_err) || (closing && good_frame);
+    assign o_harq_drop_process = good_start ? hdr_process : process_r;
+  end else begin : g_no_harq
+    harq_status_t unused_status;
+
+    assign unused_status       = i_harq_status;
+    assign hdr_harq            = '0;
+    assign o_harq_hdr_valid    = 1'b0;
+    assign o_harq_hdr          = '0;
+    assign o_harq_drop         = 1'b0;
+    assign o_harq_drop_process = '0;
   end
 
   // BEAT FIFO
@@ -381,6 +430,12 @@ module btn_ing
   assert property (@(posedge i_clk) disable iff (!i_rst_n) takes_behind_r <= 2'd1);
   a_write_of_open_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_valid |-> frames_open_r != '0);
+
+  if (HARQ) begin : g_harq_checks
+    a_harq_drop_good_frame :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_harq_drop |-> good_start || (state_r == PORT_GOOD) || (state_r == PORT_OVER));
+  end
 `endif
 
 endmodule

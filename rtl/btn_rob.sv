@@ -7,6 +7,7 @@ module btn_rob
     parameter int NUM_CORES = 8,
     parameter int DEPTH = 72,
     parameter int LATENCY = UNLOAD_LATENCY,  // unload start to first beat, here
+    parameter bit HARQ = 1'b0,
     localparam int OCC_W = $clog2(DEPTH + 1)
 ) (
     input logic i_clk,
@@ -37,6 +38,7 @@ module btn_rob
     output logic           [COLS_PER_BEAT*Z/8-1:0] o_out_tkeep,
     output logic                                   o_out_tlast,
     output egress_status_t                         o_out_tuser,
+    output harq_status_t                           o_out_harq,
 
     // OCCUPANCY
     output logic [      OCC_W-1:0]            o_occupancy,
@@ -50,7 +52,8 @@ module btn_rob
   localparam int KEEP_CNT_W = $clog2(KEEP_W + 1);
   localparam int IDX_W = $clog2(DEPTH);  // entry and buffer numbers
   localparam int BUF_W = IDX_W;
-  localparam int OUT_W = BEAT_W + KEEP_W + 1 + TUSER_OUT_W + IDX_W + BUF_W;
+  localparam int BASE_W = BEAT_W + KEEP_W + 1 + TUSER_OUT_W + IDX_W + BUF_W;
+  localparam int OUT_W = BASE_W + (HARQ ? HARQ_STATUS_W : 0);  // HARQ status on top
 
   // FREE LISTS
   logic             entry_free;
@@ -431,7 +434,7 @@ module btn_rob
   logic [IDX_W-1:0] out_entry;
   logic [BUF_W-1:0] out_buf;
 
-  assign out_in = {
+  assign out_in[BASE_W-1:0] = {
     rd_data[side_beat_r], side_keep_r, side_last_r, side_user_r, side_entry_r, side_buf_r
   };
 
@@ -451,9 +454,38 @@ module btn_rob
   // The sink sees no valid beat in the first cycle of a reset, before the
   // synchronous clear has reached the buffer.
   assign o_out_tvalid = out_valid & i_rst_n;
-  assign {o_out_tdata, o_out_tkeep, o_out_tlast, o_out_tuser, out_entry, out_buf} = out_word;
+  assign {o_out_tdata, o_out_tkeep, o_out_tlast, o_out_tuser, out_entry, out_buf} = out_word[BASE_W-1:0];
   assign out_pop = out_valid & i_out_tready;
   assign out_moving = ~(out_valid | side_valid_r) | i_out_tready;
+
+  // HARQ STATUS
+  // The status takes the path of the egress status, from the entry through
+  // the read sequence and the read return into the egress buffer.
+  if (HARQ) begin : g_harq
+    harq_status_t [DEPTH-1:0] info_harq_r;
+    harq_status_t             cur_harq_r;
+    harq_status_t             side_harq_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_alloc) begin
+        info_harq_r[alloc_id] <= i_alloc_info.harq;
+      end
+      if (load) begin
+        cur_harq_r <= info_harq_r[pick_entry];
+      end
+      if (issue) begin
+        side_harq_r <= cur_harq_r;
+      end
+    end
+
+    assign out_in[OUT_W-1:BASE_W] = side_harq_r;
+    assign o_out_harq = out_word[OUT_W-1:BASE_W];
+  end else begin : g_no_harq
+    harq_status_t unused_alloc_harq;
+
+    assign unused_alloc_harq = i_alloc_info.harq;
+    assign o_out_harq = '0;
+  end
 
   assign entry_free = out_pop & o_out_tlast;
   assign entry_free_id = out_entry;
@@ -552,6 +584,16 @@ module btn_rob
   a_out_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_stall_r |-> o_out_tvalid && (out_beat == out_stall_beat_r));
+  if (HARQ) begin : g_harq_checks
+    harq_status_t out_stall_harq_r;
+
+    always_ff @(posedge i_clk) begin
+      out_stall_harq_r <= o_out_harq;
+    end
+
+    a_out_harq_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) out_stall_r |-> o_out_harq == out_stall_harq_r);
+  end
   a_alloc_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> o_alloc_ready);
   a_alloc_unused :

@@ -1,4 +1,4 @@
-// Codec top level shared by the TRX and RX2 builds.
+// Codec top level shared by the TRX, RX2 and FH builds.
 module btn_top
   import btn_pkg::*;
   import btn_enc_pkg::*;
@@ -11,9 +11,12 @@ module btn_top
     parameter int ROB_DEPTH = 72,
     parameter int LOAD_STAGES = 1,  // extra registers on the load bus
     parameter int UNLOAD_STAGES = 0,  // extra registers on the unload beats
+    parameter bit HARQ = 1'b0,  // combining on stream 0, TRX only
     localparam int NUM_PORTS = (BUILD == BUILD_RX2) ? 2 : 1,
     localparam int LANES = (BUILD == BUILD_RX2) ? 4 * Z : 8 * Z,
-    localparam int LLR_KEEP_W = LANES * LLR_W / 8
+    localparam int LLR_KEEP_W = LANES * LLR_W / 8,
+    localparam int LLR_TUSER_W = HARQ ? TUSER_FH_IN_W : TUSER_IN_W,
+    localparam int OUT_TUSER_W = HARQ ? TUSER_FH_OUT_W : TUSER_OUT_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -24,7 +27,7 @@ module btn_top
     input  logic [NUM_PORTS-1:0][LANES*LLR_W-1:0] i_llr_tdata,
     input  logic [NUM_PORTS-1:0][ LLR_KEEP_W-1:0] i_llr_tkeep,
     input  logic [NUM_PORTS-1:0]                  i_llr_tlast,
-    input  logic [NUM_PORTS-1:0][ TUSER_IN_W-1:0] i_llr_tuser,
+    input  logic [NUM_PORTS-1:0][LLR_TUSER_W-1:0] i_llr_tuser,
 
     // EGRESS
     output logic                         o_out_tvalid,
@@ -32,7 +35,7 @@ module btn_top
     output logic [  COLS_PER_BEAT*Z-1:0] o_out_tdata,
     output logic [COLS_PER_BEAT*Z/8-1:0] o_out_tkeep,
     output logic                         o_out_tlast,
-    output logic [      TUSER_OUT_W-1:0] o_out_tuser,
+    output logic [      OUT_TUSER_W-1:0] o_out_tuser,
 
     // ENCODER
     input  logic                         i_enc_tvalid,
@@ -110,6 +113,27 @@ module btn_top
   logic         [    NUM_PORTS-1:0]                  wr_last;
   frame_desc_t  [    NUM_PORTS-1:0]                  wr_desc;
 
+  // INGRESS WORDS AHEAD OF THE COMBINER
+  logic         [    NUM_PORTS-1:0]                  ing_wr_valid;
+  logic         [    NUM_PORTS-1:0]                  ing_wr_ready;
+  logic         [    NUM_PORTS-1:0][LBUF_SLOT_W-1:0] ing_wr_slot;
+  logic         [    NUM_PORTS-1:0][            2:0] ing_wr_word;
+  logic         [    NUM_PORTS-1:0][     WORD_W-1:0] ing_wr_data;
+  logic         [    NUM_PORTS-1:0]                  ing_wr_last;
+  frame_desc_t  [    NUM_PORTS-1:0]                  ing_wr_desc;
+
+  // HARQ DECISION AND INVALIDATION
+  logic         [    NUM_PORTS-1:0]                  harq_hdr_valid;
+  harq_hdr_t    [    NUM_PORTS-1:0]                  harq_hdr;
+  harq_status_t [    NUM_PORTS-1:0]                  harq_status;
+  logic         [    NUM_PORTS-1:0]                  harq_drop;
+  logic         [    NUM_PORTS-1:0][     PROC_W-1:0] harq_drop_process;
+  logic         [   HARQ_PROCS-1:0]                  harq_flush;
+  logic         [   HARQ_PROCS-1:0]                  harq_valid;
+  logic                                              harq_miss;
+  logic                                              bank_open;
+  logic                                              bank_open_bank;
+
   // LBUF TO DISPATCH
   logic         [  NUM_STREAMS-1:0]                  head_valid;
   logic         [  NUM_STREAMS-1:0][LBUF_SLOT_W-1:0] head_slot;
@@ -140,6 +164,10 @@ module btn_top
   logic                                              ref_dec_bank;
   logic         [    ROB_OCC_W-1:0]                  rob_occupancy;
   logic         [    ROB_OCC_W-1:0]                  rob_peak;
+
+  // EGRESS STATUS, split from the FH TUSER
+  logic         [  TUSER_OUT_W-1:0]                  out_status;
+  logic         [HARQ_STATUS_W-1:0]                  out_harq;
 
   // LOAD BUS, at the dispatcher and at the cores
   logic         [    NUM_CORES-1:0]                  disp_load_valid;
@@ -230,6 +258,7 @@ module btn_top
   btn_csr #(
       .Z(Z),
       .BUILD(BUILD),
+      .HARQ(HARQ),
       .NUM_CORES(NUM_CORES),
       .SLOTS(SLOTS),
       .NUM_CODES(NUM_CODES),
@@ -285,7 +314,10 @@ module btn_top
       .o_st_entry(st_entry),
       .o_st_counter(st_counter),
       .i_st_ack(st_ack),
-      .i_st_rdata(st_rdata)
+      .i_st_rdata(st_rdata),
+      .o_harq_flush(harq_flush),
+      .i_harq_valid(harq_valid),
+      .i_harq_miss(harq_miss)
   );
 
   // STATISTICS
@@ -306,7 +338,8 @@ module btn_top
   end
 
   btn_stat #(
-      .BUILD(BUILD)
+      .BUILD(BUILD),
+      .HARQ (HARQ)
   ) u_stat (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -318,7 +351,8 @@ module btn_top
       .i_out_valid(o_out_tvalid),
       .i_out_ready(i_out_tready),
       .i_out_last(o_out_tlast),
-      .i_out_status(o_out_tuser),
+      .i_out_status(out_status),
+      .i_out_harq(out_harq),
       .i_cw_done(enc_frame_sent),
       .i_cw_entry(enc_frame_entry),
       .i_snapshot(stat_snapshot),
@@ -374,7 +408,9 @@ module btn_top
       .o_enc_rd_mask(enc_rd_mask),
       .o_enc_rd_shift(enc_rd_shift),
       .o_enc_rd_diag(enc_rd_diag),
-      .o_enc_rd_sub(enc_rd_sub)
+      .o_enc_rd_sub(enc_rd_sub),
+      .o_bank_open(bank_open),
+      .o_bank_open_bank(bank_open_bank)
   );
 
   // INGRESS PORTS
@@ -383,7 +419,8 @@ module btn_top
         .Z(Z),
         .LANES(LANES),
         .PORT_STREAM(port),
-        .LBUF_SLOTS(LBUF_SLOTS)
+        .LBUF_SLOTS(LBUF_SLOTS),
+        .HARQ(HARQ)
     ) u_ing (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
@@ -404,19 +441,73 @@ module btn_top
         .o_ref_bank(ref_inc_bank[port]),
         .o_hdr_err(hdr_err[port]),
         .o_len_err(len_err[port]),
+        .o_harq_hdr_valid(harq_hdr_valid[port]),
+        .o_harq_hdr(harq_hdr[port]),
+        .i_harq_status(harq_status[port]),
+        .o_harq_drop(harq_drop[port]),
+        .o_harq_drop_process(harq_drop_process[port]),
         .i_alloc_valid(alloc_valid[port]),
         .i_alloc_slot(alloc_slot[port]),
         .o_alloc_take(alloc_take[port]),
-        .o_wr_valid(wr_valid[port]),
-        .i_wr_ready(wr_ready[port]),
-        .o_wr_slot(wr_slot[port]),
-        .o_wr_word(wr_word[port]),
-        .o_wr_data(wr_data[port]),
-        .o_wr_last(wr_last[port]),
-        .o_wr_desc(wr_desc[port])
+        .o_wr_valid(ing_wr_valid[port]),
+        .i_wr_ready(ing_wr_ready[port]),
+        .o_wr_slot(ing_wr_slot[port]),
+        .o_wr_word(ing_wr_word[port]),
+        .o_wr_data(ing_wr_data[port]),
+        .o_wr_last(ing_wr_last[port]),
+        .o_wr_desc(ing_wr_desc[port])
     );
 
     assign alloc_stream[port] = 1'(port);
+
+    // HARQ COMBINING
+    // Stream 0 words pass the combiner on their way to the LLR buffer, which
+    // sees them a few cycles later with the same order and handshake.
+    if (HARQ && (port == HARQ_STREAM)) begin : g_harq
+      btn_harq #(
+          .Z(Z),
+          .LBUF_SLOTS(LBUF_SLOTS)
+      ) u_harq (
+          .i_clk(i_clk),
+          .i_rst_n(i_rst_n),
+          .i_hdr_valid(harq_hdr_valid[port]),
+          .i_hdr(harq_hdr[port]),
+          .o_hdr_status(harq_status[port]),
+          .o_miss(harq_miss),
+          .i_drop(harq_drop[port]),
+          .i_drop_process(harq_drop_process[port]),
+          .i_flush(harq_flush),
+          .i_bank_open(bank_open),
+          .i_bank_open_bank(bank_open_bank),
+          .o_valid(harq_valid),
+          .i_wr_valid(ing_wr_valid[port]),
+          .o_wr_ready(ing_wr_ready[port]),
+          .i_wr_slot(ing_wr_slot[port]),
+          .i_wr_word(ing_wr_word[port]),
+          .i_wr_data(ing_wr_data[port]),
+          .i_wr_last(ing_wr_last[port]),
+          .i_wr_desc(ing_wr_desc[port]),
+          .o_wr_valid(wr_valid[port]),
+          .i_wr_ready(wr_ready[port]),
+          .o_wr_slot(wr_slot[port]),
+          .o_wr_word(wr_word[port]),
+          .o_wr_data(wr_data[port]),
+          .o_wr_last(wr_last[port]),
+          .o_wr_desc(wr_desc[port])
+      );
+    end else begin : g_direct
+      logic unused_harq;
+
+      assign wr_valid[port] = ing_wr_valid[port];
+      assign ing_wr_ready[port] = wr_ready[port];
+      assign wr_slot[port] = ing_wr_slot[port];
+      assign wr_word[port] = ing_wr_word[port];
+      assign wr_data[port] = ing_wr_data[port];
+      assign wr_last[port] = ing_wr_last[port];
+      assign wr_desc[port] = ing_wr_desc[port];
+      assign harq_status[port] = '0;
+      assign unused_harq = ^{harq_hdr_valid[port], harq_hdr[port], harq_drop[port], harq_drop_process[port]};
+    end
 
     // A port keeps its stream's buffer reserve through a frame in progress, so
     // the slot for its next first beat is held back while this frame is written.
@@ -651,7 +742,8 @@ module btn_top
       .BUILD(BUILD),
       .NUM_CORES(NUM_CORES),
       .DEPTH(ROB_DEPTH),
-      .LATENCY(UNLOAD_LATENCY + UNLOAD_STAGES)
+      .LATENCY(UNLOAD_LATENCY + UNLOAD_STAGES),
+      .HARQ(HARQ)
   ) u_rob (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -672,11 +764,29 @@ module btn_top
       .o_out_tdata(o_out_tdata),
       .o_out_tkeep(o_out_tkeep),
       .o_out_tlast(o_out_tlast),
-      .o_out_tuser(o_out_tuser),
+      .o_out_tuser(out_status),
+      .o_out_harq(out_harq),
       .o_occupancy(rob_occupancy),
       .o_occupancy_peak(rob_peak),
       .o_stream_occupancy(rob_held)
   );
+
+  // The FH egress TUSER carries the HARQ status above the egress status.
+  if (HARQ) begin : g_out_harq
+    assign o_out_tuser = {out_harq, out_status};
+  end else begin : g_out_status
+    assign o_out_tuser = out_status;
+  end
+
+  // Builds without HARQ leave the combiner events of the register block and
+  // the code table unread.
+  if (!HARQ) begin : g_no_harq
+    logic unused_harq;
+
+    assign harq_valid  = '0;
+    assign harq_miss   = 1'b0;
+    assign unused_harq = ^{harq_flush, bank_open, bank_open_bank, out_harq};
+  end
 
   // ENCODER
   // TRX encodes stream 1, so its frame events and releases come from the
@@ -741,9 +851,13 @@ module btn_top
   end
 
   // ASSERTIONS
+  if (HARQ && (BUILD == BUILD_RX2)) begin : g_harq_check
+    $error("HARQ combining is built with the TRX build only");
+  end
+
 `ifndef SYNTHESIS
   logic [                    NUM_CORES-1:0] prev_stage_free_r;
-  logic [COLS_PER_BEAT*Z*9/8+TUSER_OUT_W:0] out_beat;
+  logic [COLS_PER_BEAT*Z*9/8+OUT_TUSER_W:0] out_beat;
 
   assign out_beat = {o_out_tdata, o_out_tkeep, o_out_tlast, o_out_tuser};
 

@@ -13,5 +13,5 @@ bind btn_top btn_cov_top #(
     .i_out_tready(i_out_tready),
     .i_out_tkeep(o_out_tkeep),
     .i_out_tlast(o_out_tlast),
-    .i_out_tuser(o_out_tuser)
+    .i_out_tuser(out_status)
 );

@@ -12,7 +12,8 @@ module btn_disp_tb
     parameter int PARK_CORE = -1,  // a core parked from the start, or none
     parameter bit PARK_AFTER_DECISION = 1'b0,  // park the core of some decisions a cycle later
     parameter int ITER_BASE = 2,  // iterations drawn from ITER_BASE + [0, ITER_SPAN)
-    parameter int ITER_SPAN = 4
+    parameter int ITER_SPAN = 4,
+    parameter bit HARQ = 1'b0  // HARQ status per entry in the ROB
 );
 
   localparam int LBUF_SLOTS = 16;
@@ -67,13 +68,19 @@ module btn_disp_tb
   end
 
   // The entry field carries a sequence number per stream, so the egress
-  // order can be checked.
+  // order can be checked. With HARQ the status field carries another
+  // function of it, which the ROB must deliver beside the egress status.
   int head_seq[NUM_STREAMS][$];
+
+  function automatic harq_status_t harq_of(input int seq);
+    return HARQ ? harq_status_t'(8'(seq * 37 + 11)) : '0;
+  endfunction
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       if (head_seq[s].size() > 0) begin
         head_desc[s].entry = ENTRY_W'(head_seq[s][0]);
+        head_desc[s].harq  = harq_of(head_seq[s][0]);
       end
     end
   end
@@ -309,13 +316,15 @@ module btn_disp_tb
   logic           [  BEAT_W-1:0] out_tdata;
   logic                          out_tlast;
   egress_status_t                out_tuser;
+  harq_status_t                  out_harq;
   logic                          ref_dec;
 
   btn_rob #(
       .Z(Z),
       .BUILD(BUILD),
       .NUM_CORES(NUM_CORES),
-      .DEPTH(ROB_DEPTH)
+      .DEPTH(ROB_DEPTH),
+      .HARQ(HARQ)
   ) u_rob (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -337,6 +346,7 @@ module btn_disp_tb
       .o_out_tkeep(),
       .o_out_tlast(out_tlast),
       .o_out_tuser(out_tuser),
+      .o_out_harq(out_harq),
       .o_occupancy(),
       .o_occupancy_peak(),
       .o_stream_occupancy(rob_held)
@@ -426,6 +436,11 @@ module btn_disp_tb
         if (out_tuser.entry != ENTRY_W'(seq_out[out_tuser.stream])) begin
           $error("stream %0d delivered frame %0d, expected %0d", out_tuser.stream, out_tuser.entry,
                  ENTRY_W'(seq_out[out_tuser.stream]));
+          errors <= errors + 1;
+        end
+        if (out_harq != harq_of(seq_out[out_tuser.stream])) begin
+          $error("stream %0d frame %0d carries HARQ status %h, expected %h", out_tuser.stream,
+                 seq_out[out_tuser.stream], out_harq, harq_of(seq_out[out_tuser.stream]));
           errors <= errors + 1;
         end
         if (out_tlast) begin

@@ -18,8 +18,9 @@ DISP_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
 # frame every five cycles at rate 3/4. The behavioural cores draw 2 to 5
 # iterations (mean 3.5), or 3 to 6 in the overload runs, which make the
 # governor cut. The late park runs park the core of some decisions in the
-# cycle after the decision.
-DISP_RUNS := trx rx2 trx_park rx2_park trx_over rx2_over trx_late_park rx2_late_park
+# cycle after the decision. The HARQ run carries a status per frame through the
+# ROB.
+DISP_RUNS := trx rx2 trx_park rx2_park trx_over rx2_over trx_late_park rx2_late_park trx_harq
 disp_params_trx :=
 disp_params_rx2 := -GBUILD=1
 disp_params_trx_park := -GPARK_CORE=3
@@ -28,6 +29,7 @@ disp_params_trx_over := -GITER_BASE=3
 disp_params_rx2_over := -GBUILD=1 -GITER_BASE=3 -GPARK_CORE=0
 disp_params_trx_late_park := -GPARK_AFTER_DECISION=1
 disp_params_rx2_late_park := -GBUILD=1 -GPARK_AFTER_DECISION=1
+disp_params_trx_harq := -GHARQ=1
 
 .PHONY: disp-test
 .PRECIOUS: $(DISP_OUT)/%/obj/btn_disp_tb

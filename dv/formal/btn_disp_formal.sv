@@ -257,6 +257,8 @@ module btn_disp_formal
 
   assign alloc_stream = rob_alloc_info.stream;
 
+  harq_status_t [NUM_STREAMS-1:0] staged_harq_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seq_pop_r   <= '0;
@@ -269,6 +271,7 @@ module btn_disp_formal
           seq_pop_r[s]     <= seq_pop_r[s] + 1'b1;
           staged_r[s]      <= 1'b1;
           staged_bank_r[s] <= head_desc[s].bank;
+          staged_harq_r[s] <= head_desc[s].harq;
           staged_code_r[s] <= head_desc[s].code;
         end else if (rob_alloc && (alloc_stream == 1'(s))) begin
           staged_r[s] <= 1'b0;
@@ -294,6 +297,7 @@ module btn_disp_formal
         assert (staged_r[alloc_stream]);
         assert (rob_alloc_info.entry == seq_alloc_r[alloc_stream]);
         assert (rob_alloc_info.bank == staged_bank_r[alloc_stream]);
+        assert (rob_alloc_info.harq == staged_harq_r[alloc_stream]);
       end
       for (int s = 0; s < NUM_STREAMS; s++) begin
         assert (seq_pop_r[s] - seq_alloc_r[s] == SEQ_W'(staged_r[s]));

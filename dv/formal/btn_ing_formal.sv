@@ -7,23 +7,28 @@ module btn_ing_formal
     parameter  int Z           = 4,
     parameter  int SLOTS       = 4,
     parameter  int QUIET       = 96,
+    parameter  bit HARQ        = 1'b0,
     localparam int LANES       = (BUILD == BUILD_RX2) ? 4 * Z : 8 * Z,
     localparam int KEEP_W      = LANES * LLR_W / 8,
-    localparam int SLOT_W      = $clog2(SLOTS)
+    localparam int SLOT_W      = $clog2(SLOTS),
+    localparam int TUSER_W     = HARQ ? TUSER_FH_IN_W : TUSER_IN_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // FREE LLR SOURCE AND REGISTER BLOCK
-    input logic                                      i_tvalid,
-    input logic      [    KEEP_W-1:0]                i_tkeep,
-    input logic                                      i_tlast,
-    input logic      [TUSER_IN_W-1:0]                i_tuser,
-    input mcs_map_t                                  i_map,
-    input code_cfg_t [ NUM_BANKS-1:0][MAX_CODES-1:0] i_code_cfg,
-    input logic                                      i_early_term,
-    input logic                                      i_abort,
-    input logic                                      i_abort_next,
+    input logic                                     i_tvalid,
+    input logic      [   KEEP_W-1:0]                i_tkeep,
+    input logic                                     i_tlast,
+    input logic      [  TUSER_W-1:0]                i_tuser,
+    input mcs_map_t                                 i_map,
+    input code_cfg_t [NUM_BANKS-1:0][MAX_CODES-1:0] i_code_cfg,
+    input logic                                     i_early_term,
+    input logic                                     i_abort,
+    input logic                                     i_abort_next,
+
+    // FREE HARQ DECISION
+    input harq_status_t i_harq_status,
 
     // FREE LLR BUFFER
     input logic              i_alloc_valid,
@@ -63,12 +68,15 @@ module btn_ing_formal
   logic        [       2:0] wr_word;
   logic                     wr_last;
   frame_desc_t              wr_desc;
+  logic                     harq_drop;
+  logic        [PROC_W-1:0] harq_drop_process;
 
   btn_ing #(
       .Z(Z),
       .LANES(LANES),
       .PORT_STREAM(PORT_STREAM),
-      .LBUF_SLOTS(SLOTS)
+      .LBUF_SLOTS(SLOTS),
+      .HARQ(HARQ)
   ) u_ing (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -89,6 +97,11 @@ module btn_ing_formal
       .o_ref_bank(ref_bank),
       .o_hdr_err(hdr_err),
       .o_len_err(),
+      .o_harq_hdr_valid(),
+      .o_harq_hdr(),
+      .i_harq_status(i_harq_status),
+      .o_harq_drop(harq_drop),
+      .o_harq_drop_process(harq_drop_process),
       .i_alloc_valid(i_alloc_valid),
       .i_alloc_slot(i_alloc_slot),
       .o_alloc_take(alloc_take),
@@ -100,6 +113,19 @@ module btn_ing_formal
       .o_wr_last(wr_last),
       .o_wr_desc(wr_desc)
   );
+
+  // HARQ FIELDS
+  // Without HARQ the port must ignore the decision and write a status of 0.
+  logic         [PROC_W-1:0] hdr_process;
+  harq_status_t              harq_status;
+
+  if (HARQ) begin : g_harq
+    assign hdr_process = i_tuser[TUSER_PROC_LSB+:PROC_W];
+    assign harq_status = i_harq_status;
+  end else begin : g_no_harq
+    assign hdr_process = '0;
+    assign harq_status = '0;
+  end
 
   // RECORDS OF THE PORT AND OF THE BUFFER SLOTS
   logic             port_in_frame;
@@ -115,18 +141,22 @@ module btn_ing_formal
   logic             open_ok;
   logic             desc_ok;
   logic             drain_ok;
+  logic             drop_ok;
+  logic             drop_err_ok;
 
   btn_ing_record #(
       .PORT_STREAM(PORT_STREAM),
       .SEQ_W(SEQ_W),
-      .QUIET(QUIET)
+      .QUIET(QUIET),
+      .HARQ(HARQ)
   ) u_record (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_tvalid(i_tvalid),
       .i_tready(tready),
       .i_tlast(i_tlast),
-      .i_tuser(i_tuser),
+      .i_tuser(i_tuser[TUSER_IN_W-1:0]),
+      .i_process(hdr_process),
       .i_abort(i_abort),
       .i_map(i_map),
       .i_code_cfg(i_code_cfg),
@@ -139,6 +169,9 @@ module btn_ing_formal
       .i_wr_ready(i_wr_ready),
       .i_wr_last(wr_last),
       .i_wr_desc(wr_desc),
+      .i_harq_status(harq_status),
+      .i_harq_drop(harq_drop),
+      .i_harq_drop_process(harq_drop_process),
       .o_in_frame(port_in_frame),
       .o_header(header),
       .o_good(good),
@@ -152,7 +185,9 @@ module btn_ing_formal
       .o_take_ok(take_ok),
       .o_open_ok(open_ok),
       .o_desc_ok(desc_ok),
-      .o_drain_ok(drain_ok)
+      .o_drain_ok(drain_ok),
+      .o_drop_ok(drop_ok),
+      .o_drop_err_ok(drop_err_ok)
   );
 
   logic [SLOTS-1:0] slot_taken;
@@ -275,6 +310,11 @@ module btn_ing_formal
 
       // every closed good frame is written, aborted or not
       assert (drain_ok);
+
+      // a HARQ drop for exactly the good frames with a length error or an
+      // abort, with the frame's own process
+      assert (drop_ok);
+      assert (drop_err_ok);
 
       // TREADY low in the cycle of an abort that closes a frame
       if (closing) begin
@@ -404,6 +444,7 @@ module btn_ing_formal
           assert (beat_desc[k].stream == 1'(PORT_STREAM));
           assert (beat_desc[k].entry == u_record.entry_r[take_seq]);
           assert (beat_desc[k].bank == u_record.bank_r[take_seq]);
+          assert (beat_desc[k].harq == u_record.harq_r[take_seq]);
         end
       end
 
@@ -487,6 +528,7 @@ module btn_ing_formal
           assert (stage_desc[k].stream == 1'(PORT_STREAM));
           assert (stage_desc[k].entry == u_record.entry_r[slot_seq[slot]]);
           assert (stage_desc[k].bank == u_record.bank_r[slot_seq[slot]]);
+          assert (stage_desc[k].harq == u_record.harq_r[slot_seq[slot]]);
           expect_pos = next_pos(expect_pos);
         end
       end
@@ -497,6 +539,7 @@ module btn_ing_formal
         assert (u_ing.u_align.eng_desc_r.stream == 1'(PORT_STREAM));
         assert (u_ing.u_align.eng_desc_r.entry == u_record.entry_r[slot_seq[slot]]);
         assert (u_ing.u_align.eng_desc_r.bank == u_record.bank_r[slot_seq[slot]]);
+        assert (u_ing.u_align.eng_desc_r.harq == u_record.harq_r[slot_seq[slot]]);
         expect_pos = {slot_seq[slot] + 1'b1, 3'd0};
       end else begin
         assert (expect_pos[2:0] == '0);
@@ -508,9 +551,88 @@ module btn_ing_formal
         assert (beat_desc[0].stream == 1'(PORT_STREAM));
         assert (beat_desc[0].entry == u_record.entry_r[slot_seq[slot]]);
         assert (beat_desc[0].bank == u_record.bank_r[slot_seq[slot]]);
+        assert (beat_desc[0].harq == u_record.harq_r[slot_seq[slot]]);
         expect_pos = {slot_seq[slot] + 1'b1, 3'd0};
       end
       assert (expect_pos == {take_seq, 3'd0});
+    end
+  end
+
+  // HARQ drops. The good-frame flag and the process of the record follow the
+  // port. A frame is dropped exactly when its newest item still in the port
+  // carries an error: a queued beat, the step engine, or its last word.
+  if (HARQ) begin : g_drop_helpers
+    logic [      2:0]            queued_err;
+    logic [      2:0][SEQ_W-1:0] queued_frame;
+    logic [SEQ_W-1:0]            engine_frame;
+
+    always_comb begin
+      logic [SEQ_W-1:0] frame;
+      logic [SEQ_W-1:0] next_take;
+      queued_err[0] = u_ing.u_align.in_err_r;
+      queued_err[1] = u_ing.fifo_err_r[u_ing.fifo_rd_r];
+      queued_err[2] = u_ing.fifo_err_r[!u_ing.fifo_rd_r];
+      engine_frame = slot_seq[u_ing.u_align.eng_slot_r];
+      frame = engine_frame;
+      next_take = take_seq;
+      for (int k = 0; k < 3; k++) begin
+        if (beat_valid[k] && beat_first[k]) begin
+          if (k == 0) begin
+            frame = slot_seq[u_ing.u_align.in_slot_r];
+          end else begin
+            frame = next_take;
+            next_take = next_take + 1'b1;
+          end
+        end
+        queued_frame[k] = frame;
+      end
+    end
+
+    always_comb begin
+      if (i_rst_n) begin
+        assert (u_record.good_frame_r ==
+                ((u_ing.state_r == PORT_GOOD) || (u_ing.state_r == PORT_OVER)));
+        if (u_record.good_frame_r) begin
+          assert (u_record.process_r == u_ing.g_harq.process_r);
+        end
+        if (u_ing.state_r == PORT_OVER) begin
+          assert (u_record.dropped_r[SEQ_W'(hdr_seq-1'b1)]);
+        end
+
+        // every error carried is of a dropped frame
+        for (int k = 0; k < 3; k++) begin
+          if (beat_valid[k] && queued_err[k]) begin
+            assert (u_record.dropped_r[queued_frame[k]]);
+          end
+          if (stage_valid[k] && stage_desc[k].len_err) begin
+            assert (u_record.dropped_r[slot_seq[stage_slot[k]]]);
+          end
+        end
+        if (u_ing.u_align.eng_active_r && u_ing.u_align.eng_err_r) begin
+          assert (u_record.dropped_r[engine_frame]);
+        end
+
+        // and every dropped frame not yet written carries one
+        for (int f = 0; f < (1 << SEQ_W); f++) begin
+          if ((SEQ_W'(SEQ_W'(f) - done_seq) < SEQ_W'(hdr_seq - done_seq))
+              && u_record.dropped_r[f]) begin
+            logic carried;
+            carried = u_ing.u_align.eng_active_r && u_ing.u_align.eng_err_r
+                      && (engine_frame == SEQ_W'(f));
+            for (int k = 0; k < 3; k++) begin
+              if (beat_valid[k] && queued_err[k] && (queued_frame[k] == SEQ_W'(f))) begin
+                carried = 1'b1;
+              end
+              if (stage_valid[k] && stage_desc[k].len_err
+                  && (stage_step[k] == 3'(WORDS_PER_FRAME - 1))
+                  && (slot_seq[stage_slot[k]] == SEQ_W'(f))) begin
+                carried = 1'b1;
+              end
+            end
+            assert (carried);
+          end
+        end
+      end
     end
   end
 
@@ -555,6 +677,17 @@ module btn_ing_formal
       cover (closing && (u_ing.fifo_count != '0));
       cover (header && !good && !i_tlast);
       cover (alloc_take && (take_seq == SEQ_W'(SLOTS)));
+    end
+  end
+
+  // drops at a first beat, at a later beat and at an abort
+  if (HARQ) begin : g_harq_covers
+    always_comb begin
+      if (i_rst_n) begin
+        cover (harq_drop && header && (hdr_process == PROC_W'(5)));
+        cover (harq_drop && !header && !closing && (u_ing.state_r == PORT_GOOD));
+        cover (harq_drop && closing && (u_ing.state_r == PORT_OVER));
+      end
     end
   end
 `endif

@@ -5,17 +5,19 @@ module btn_rob_formal
     parameter int BUILD = BUILD_RX2,
     parameter int Z = 4,
     parameter int NUM_CORES = 2,
-    parameter int DEPTH = 4
+    parameter int DEPTH = 4,
+    parameter bit HARQ = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // FREE DISPATCHER
-    input logic              i_alloc_req,
-    input logic              i_alloc_stream,
-    input logic              i_alloc_bank,
-    input logic              i_alloc_len_err,
-    input logic [FLIP_W-1:0] i_alloc_bits,
+    input logic                      i_alloc_req,
+    input logic                      i_alloc_stream,
+    input logic                      i_alloc_bank,
+    input logic                      i_alloc_len_err,
+    input logic         [FLIP_W-1:0] i_alloc_bits,
+    input harq_status_t              i_alloc_harq,
 
     // FREE CORES
     input logic         [NUM_CORES-1:0]                      i_done,
@@ -59,6 +61,7 @@ module btn_rob_formal
   logic           [   BEAT_W/8-1:0]            out_tkeep;
   logic                                        out_tlast;
   egress_status_t                              out_tuser;
+  harq_status_t                                out_harq;
   logic           [      OCC_W-1:0]            occupancy;
   logic           [NUM_STREAMS-1:0][OCC_W-1:0] stream_occupancy;
 
@@ -66,7 +69,8 @@ module btn_rob_formal
       .Z(Z),
       .BUILD(BUILD),
       .NUM_CORES(NUM_CORES),
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH),
+      .HARQ(HARQ)
   ) u_rob (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -88,6 +92,7 @@ module btn_rob_formal
       .o_out_tkeep(out_tkeep),
       .o_out_tlast(out_tlast),
       .o_out_tuser(out_tuser),
+      .o_out_harq(out_harq),
       .o_occupancy(occupancy),
       .o_occupancy_peak(),
       .o_stream_occupancy(stream_occupancy)
@@ -110,6 +115,7 @@ module btn_rob_formal
     alloc_info.bank     = i_alloc_bank;
     alloc_info.len_err  = i_alloc_len_err;
     alloc_info.out_bits = i_alloc_bits;
+    alloc_info.harq     = i_alloc_harq;
   end
 
   always_comb begin
@@ -267,6 +273,8 @@ module btn_rob_formal
   assign cur_index      = u_rob.cur_entry_r;
   assign entry_free     = u_rob.entry_free;
 
+  harq_status_t [DEPTH-1:0] ghost_harq_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ghost_use_r  <= '0;
@@ -278,6 +286,7 @@ module btn_rob_formal
         ghost_chosen_r[alloc_index] <= 1'b0;
         ghost_stream_r[alloc_index] <= alloc_stream;
         ghost_seq_r[alloc_index]    <= seq_in_r[alloc_stream];
+        ghost_harq_r[alloc_index]   <= i_alloc_harq;
       end
       if (complete) begin
         ghost_done_r[complete_index] <= 1'b1;
@@ -542,6 +551,44 @@ module btn_rob_formal
             end
           end
         end
+      end
+    end
+  end
+
+  // HARQ STATUS
+  // Every egress beat carries the status given at its frame's allocation, and
+  // 0 without HARQ. The status sits above the egress word in the buffer.
+  localparam int HARQ_LSB = USER_LSB + TUSER_OUT_W + 1 + BEAT_W / 8 + BEAT_W;
+
+  if (HARQ) begin : g_harq
+    always_comb begin
+      if (i_rst_n) begin
+        if (out_tvalid) begin
+          assert (out_harq == ghost_harq_r[stage_entry[3]]);
+        end
+        for (int e = 0; e < DEPTH; e++) begin
+          if (ghost_use_r[e]) begin
+            assert (u_rob.g_harq.info_harq_r[e] == ghost_harq_r[e]);
+          end
+        end
+        if (stage_valid[0]) begin
+          assert (u_rob.g_harq.cur_harq_r == ghost_harq_r[stage_entry[0]]);
+        end
+        if (stage_valid[1]) begin
+          assert (u_rob.g_harq.side_harq_r == ghost_harq_r[stage_entry[1]]);
+        end
+        if (stage_valid[2]) begin
+          assert (u_rob.u_out.skid_data_r[HARQ_LSB+:HARQ_STATUS_W] == ghost_harq_r[stage_entry[2]]);
+        end
+        if (stage_valid[3]) begin
+          assert (u_rob.u_out.head_data_r[HARQ_LSB+:HARQ_STATUS_W] == ghost_harq_r[stage_entry[3]]);
+        end
+      end
+    end
+  end else begin : g_no_harq
+    always_comb begin
+      if (i_rst_n) begin
+        assert (out_harq == '0);
       end
     end
   end

@@ -3,7 +3,8 @@ bind btn_top btn_top_sva #(
     .NUM_CORES(NUM_CORES),
     .SLOTS(SLOTS),
     .LATENCY(UNLOAD_LATENCY + UNLOAD_STAGES),
-    .LBUF_SLOTS(LBUF_SLOTS)
+    .LBUF_SLOTS(LBUF_SLOTS),
+    .TUSER_W(LLR_TUSER_W)
 ) u_top_sva (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -34,7 +35,7 @@ bind btn_top btn_top_sva #(
     .i_out_tvalid(o_out_tvalid),
     .i_out_tready(i_out_tready),
     .i_out_tlast(o_out_tlast),
-    .i_out_tuser(o_out_tuser)
+    .i_out_tuser(out_status)
 );
 
 bind btn_ctab btn_ctab_sva u_ctab_sva (
@@ -121,6 +122,7 @@ bind btn_lbuf btn_lbuf_sva #(
 
 bind btn_csr btn_csr_sva #(
     .Z(Z),
+    .HARQ(HARQ),
     .NUM_CODES(NUM_CODES)
 ) u_csr_sva (
     .i_clk(i_clk),
@@ -159,7 +161,8 @@ bind btn_csr btn_csr_sva #(
 );
 
 bind btn_ing btn_ing_sva #(
-    .PORT_STREAM(PORT_STREAM)
+    .PORT_STREAM(PORT_STREAM),
+    .HARQ(HARQ)
 ) u_ing_sva (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -179,7 +182,10 @@ bind btn_ing btn_ing_sva #(
     .i_wr_ready(i_wr_ready),
     .i_wr_word(o_wr_word),
     .i_wr_last(o_wr_last),
-    .i_wr_desc(o_wr_desc)
+    .i_wr_desc(o_wr_desc),
+    .i_harq_status(i_harq_status),
+    .i_harq_drop(o_harq_drop),
+    .i_harq_drop_process(o_harq_drop_process)
 );
 
 bind btn_gov btn_gov_sva u_gov_sva (

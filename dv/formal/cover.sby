@@ -8,6 +8,7 @@ lbuf
 gov
 ingtrx
 ingrx2
+ingfh
 enc
 
 [options]
@@ -21,6 +22,7 @@ lbuf: depth 24
 gov: depth 4
 ingtrx: depth 24
 ingrx2: depth 24
+ingfh: depth 24
 enc: depth 24
 
 [engines]
@@ -48,6 +50,8 @@ gov: prep -top btn_gov_formal
 ingtrx: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_mcs_lookup.sv btn_ing_shift.sv btn_ing_align.sv btn_ing.sv btn_lbuf_record.sv btn_ing_record.sv btn_ing_formal.sv --top btn_ing_formal -GBUILD=0 -GPORT_STREAM=0
 ingrx2: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_mcs_lookup.sv btn_ing_shift.sv btn_ing_align.sv btn_ing.sv btn_lbuf_record.sv btn_ing_record.sv btn_ing_formal.sv --top btn_ing_formal -GBUILD=1 -GPORT_STREAM=1
 ingtrx: prep -top btn_ing_formal
+ingfh: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_mcs_lookup.sv btn_ing_shift.sv btn_ing_align.sv btn_ing.sv btn_lbuf_record.sv btn_ing_record.sv btn_ing_formal.sv --top btn_ing_formal -GBUILD=0 -GPORT_STREAM=0 -GHARQ=1
+ingfh: prep -top btn_ing_formal
 ingrx2: prep -top btn_ing_formal
 enc: read_slang -D SYNTHESIS -D FORMAL_COVER btn_pkg.sv btn_enc_pkg.sv btn_ram_1r1w.sv btn_mcs_lookup.sv btn_enc_in.sv btn_enc_acc.sv btn_enc_par.sv btn_enc_out.sv btn_enc.sv btn_enc_record.sv btn_enc_formal.sv --top btn_enc_formal
 enc: prep -top btn_enc_formal
