@@ -154,10 +154,85 @@ For load tests with early termination, ``a_34`` at Z = 64 averages 3.52
 iterations at Eb/N0 = 3.9 dB and 3.40 at 4.0 dB in the fixed-point model,
 over 2,000 frames each with no frame error.
 
+HARQ combining
+--------------
+
+``harq.HarqState(z)`` models the 16 HARQ processes of the receive stream in
+btn_fh. Each process holds a valid flag, the identity of its last frame (bank,
+code and shortening of the MCS entry), a transmission count and the 40Z stored
+LLRs. The stored LLRs are in the codeword domain, exactly as ``fixed.insert``
+builds them, with +15 at shortened positions and 0 at punctured ones. After
+construction or ``reset()`` every process is invalid.
+
+``decide(process, retx, bank, code, shorten, llrs)`` makes the decision at
+header acceptance and returns a ``Status`` and the LLRs that the decoder gets.
+These LLRs are also what the process stores.
+
+================================================  =========  =================  ================
+Frame                                             Decision   Decoder LLRs       Count after
+================================================  =========  =================  ================
+retx 0                                            fresh      new                1
+retx 1, process valid, same bank, code, shorten   combined   sat(stored + new)  count + 1, max 3
+retx 1, otherwise                                 miss       new                1
+================================================  =========  =================  ================
+
+``combine(stored, new)`` adds element-wise and saturates to -15..+15.
+Puncturing is not part of the identity, so a punctured first transmission
+combined with an unpunctured retransmission gains the 2Z punctured positions
+(incremental redundancy). A miss takes the process over with its own identity.
+
+The valid flag is cleared by ``drop(process)`` (length error or abort),
+``flush(mask)`` (HARQ_FLUSH), ``open_bank(bank)`` (every process whose stored
+bank is the opened one) and ``reset()``. Within one cycle the caller decides a
+frame first and applies a drop, flush or bank open after it, so the bank match
+uses the bank that the decision left. ``valid_mask()`` gives HARQ_VALID.
+
+``Status.word()`` packs the egress TUSER bits 31:24.
+
+====  =============================
+Bits  Field
+====  =============================
+3:0   process
+4     combined
+5     miss
+7:6   transmission count, 1 to 3
+====  =============================
+
+``stats.Statistics.deliver_status(status, harq)`` takes this word as an
+optional second argument. For stream 0 it counts COMBINED (13), COMBINED_FAIL
+(14, combined with parity_ok clear) and MISS (15), and it keeps combined frames
+out of the windowed mean (``Window.deliver`` takes the same argument). The
+iteration histogram and the other counters count every frame. ``COUNTERS``
+stays 13, and a call without the word counts as in btn_trx.
+
+Chase combining gain
+~~~~~~~~~~~~~~~~~~~~
+
+``make model`` also runs ``python3 -m btn_model.chase``. For rates 3/4 and
+9/10 of family a at Z = 64, we send every frame twice through independent AWGN
+at the same Eb/N0, quantize each copy to 5-bit LLRs as in the channel model
+and combine the two with ``harq.combine``. The fixed-point decoder runs eight
+iterations with early termination on the first copy alone and on the combined
+frame, so both curves share the noise of the first copy. Eb/N0 is counted per
+transmission. A 400-frame scan from -3 dB to 6 dB places each curve's 0.1 dB
+grid, and the FER 1e-2 crossings are interpolated with the helpers of the
+accuracy run. The gain is the difference of the two crossings.
+
+One run on one process (``--workers 1``) with 5,000 frames a point took
+430 s and gave the figures below. They are reported, not checked against a
+limit.
+
+====  =====================  =====================  =========
+Rate  One copy Eb/N0 (dB)    Two copies Eb/N0 (dB)  Gain (dB)
+====  =====================  =====================  =========
+3/4   2.98                   -0.01                  2.99
+9/10  4.48                   1.47                   3.01
+====  =====================  =====================  =========
+
 Self-tests
 ----------
 
-``PYTHONPATH=dv/model python3 -m pytest dv/model/tests`` runs the 179 tests
+``PYTHONPATH=dv/model python3 -m pytest dv/model/tests`` runs the 224 tests
 in under half a minute.
 
 =====================  ==========================================================
@@ -176,4 +251,9 @@ test_rate_matching.py  transmitted positions at Z = 4, inserted values, length
                        rule, bad shortening
 test_channel.py        quantization, fixed seeds, noise level, both decoders on
                        AWGN frames
+test_stats.py          status fields, snapshot intervals, counter wrap, windowed
+                       mean, HARQ counters and the window without combined frames
+test_harq.py           status word, every decision row, every miss cause, count
+                       saturation, same-cycle order, saturation at both ends,
+                       incremental redundancy decoded at Z = 64
 =====================  ==========================================================

@@ -14,6 +14,7 @@ from .codes import load_code
 TARGET_FER = 1e-2
 MAX_GAP_DB = 0.3
 CHUNK = 250
+SCAN_FRAMES = 400
 
 
 # Both decoders see the same noise, the fixed-point model on the quantized
@@ -68,6 +69,15 @@ def grid(low, high, step):
     return [round(low + i * step, 2) for i in range(count + 1)]
 
 
+def fine_grid(coarse, fers, step):
+    """Grid from the last coarse point above FER 0.1 to the next one below 1e-3."""
+    above = [p for p, f in zip(coarse, fers) if f > 0.1]
+    below = [p for p, f in zip(coarse, fers) if f < 1e-3]
+    low = max(above) if above else coarse[0]
+    high = min([p for p in below if p > low], default=coarse[-1])
+    return grid(low, high, step)
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(
         prog="python3 -m btn_model.accuracy",
@@ -91,12 +101,8 @@ def main(argv=None):
         for rate in args.rates.split(","):
             # Coarse scan to place the fine grid
             coarse = grid(0.0, 6.0, 0.25)
-            scan = measure(pool, args, rate, coarse, 400)
-            above = [p for p in coarse if max(scan[p][:2]) > 0.1]
-            below = [p for p in coarse if max(scan[p][:2]) < 1e-3]
-            low = max(above) if above else coarse[0]
-            high = min([p for p in below if p > low], default=coarse[-1])
-            points = grid(low, high, args.step)
+            scan = measure(pool, args, rate, coarse, SCAN_FRAMES)
+            points = fine_grid(coarse, [max(scan[p][:2]) for p in coarse], args.step)
             fine = measure(pool, args, rate, points, args.frames)
 
             print(f"rate {rate}, {args.frames} frames a point, scale {args.scale}, "

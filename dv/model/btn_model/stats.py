@@ -9,6 +9,11 @@ GOV_CUT = 3
 BACKPRESSURE = 4
 ITER_BASE = 5
 COUNTERS = ITER_BASE + 8
+COMBINED = 13  # btn_fh, stream 0 only
+COMBINED_FAIL = 14
+MISS = 15
+FH_COUNTERS = MISS + 1
+HARQ_STREAM = 0
 COUNT_MASK = 0xFFFFFFFF
 WINDOWS_MASK = 0xFFFF
 
@@ -26,6 +31,16 @@ def unpack_status(status):
     }
 
 
+def unpack_harq(word):
+    """Fields of the 8-bit HARQ word (egress TUSER bits 31:24)."""
+    return {
+        "process": word & 15,
+        "combined": bool(word >> 4 & 1),
+        "miss": bool(word >> 5 & 1),
+        "tx_count": word >> 6 & 3,
+    }
+
+
 class Statistics:
     """Counters per stream and MCS entry, counted in intervals ended by snapshots."""
 
@@ -33,8 +48,9 @@ class Statistics:
         self.reset()
 
     def reset(self):
-        self.live = np.zeros((STREAMS, ENTRIES, COUNTERS), np.int64)
+        self.live = np.zeros((STREAMS, ENTRIES, FH_COUNTERS), np.int64)
         self.snap = np.zeros_like(self.live)
+        self.windows = [Window(), Window()]
 
     def deliver(self, stream, entry, iterations, parity_ok, flips, gov_cut):
         if not 1 <= iterations <= 8:
@@ -46,10 +62,23 @@ class Statistics:
         row[GOV_CUT] += gov_cut
         row[ITER_BASE + iterations - 1] += 1
 
-    def deliver_status(self, status):
+    def deliver_status(self, status, harq=None):
+        """Count one delivered frame. Returns True when it completes a window."""
         fields = unpack_status(status)
-        self.deliver(fields["stream"], fields["entry"], fields["iterations"],
+        stream = fields["stream"]
+        self.deliver(stream, fields["entry"], fields["iterations"],
                      fields["parity_ok"], fields["flips"], fields["gov_cut"])
+        if stream != HARQ_STREAM:
+            harq = None
+
+        if harq is not None:
+            decision = unpack_harq(harq)
+            row = self.live[stream, fields["entry"]]
+            row[COMBINED] += decision["combined"]
+            row[COMBINED_FAIL] += decision["combined"] and not fields["parity_ok"]
+            row[MISS] += decision["miss"]
+
+        return self.windows[stream].deliver(fields["iterations"], harq)
 
     def encoded(self, entry):
         """A frame of the transmit stream counts in FRAMES only."""
@@ -82,7 +111,10 @@ class Window:
         self.total = 0
         self.count = 0
 
-    def deliver(self, iterations):
+    def deliver(self, iterations, harq=None):
+        # Combined frames stay out of the mean and the frame count
+        if harq is not None and unpack_harq(harq)["combined"]:
+            return False
         self.total += iterations
         self.count += 1
         if self.count == 1 << self.log2n:

@@ -1,3 +1,4 @@
+import numpy as np
 import pytest
 
 from btn_model import stats
@@ -124,3 +125,65 @@ def test_window_floor_rounds_down():
 def test_window_length_checked(log2n):
     with pytest.raises(ValueError):
         stats.Window(log2n)
+
+
+def harq_word(process, combined, miss, tx_count):
+    return process | int(combined) << 4 | int(miss) << 5 | tx_count << 6
+
+
+def test_harq_counters():
+    st = stats.Statistics()
+    st.deliver_status(status_word(0, 6, 0, 2, True), harq_word(1, False, False, 1))
+    st.deliver_status(status_word(0, 6, 4, 3, True), harq_word(1, True, False, 2))
+    st.deliver_status(status_word(0, 6, 9, 8, False), harq_word(1, True, False, 3))
+    st.deliver_status(status_word(0, 6, 9, 8, False), harq_word(2, False, True, 1))
+    st.snapshot()
+    assert st.read(0, 6, stats.FRAMES) == 4
+    assert st.read(0, 6, stats.PARITY_FAIL) == 2
+    assert st.read(0, 6, stats.COMBINED) == 2
+    assert st.read(0, 6, stats.COMBINED_FAIL) == 1
+    assert st.read(0, 6, stats.MISS) == 1
+    bins = [st.read(0, 6, stats.ITER_BASE + i) for i in range(8)]
+    assert bins == [0, 1, 1, 0, 0, 0, 0, 2]
+
+
+def test_harq_counters_stream_0_only():
+    st = stats.Statistics()
+    st.deliver_status(status_word(1, 6, 0, 2, False), harq_word(0, True, True, 2))
+    st.snapshot()
+    assert st.read(1, 6, stats.FRAMES) == 1
+    assert [st.read(1, 6, k) for k in (stats.COMBINED, stats.COMBINED_FAIL, stats.MISS)] == [0, 0, 0]
+
+
+def test_no_harq_word_counts_as_before():
+    words = [status_word(0, 2, 3, 4, True), status_word(0, 2, 0, 8, False, True),
+             status_word(1, 5, 7, 1, True)]
+    plain = stats.Statistics()
+    fresh = stats.Statistics()
+    for w in words:
+        plain.deliver_status(w)
+        fresh.deliver_status(w, harq_word(0, False, False, 1))
+    plain.snapshot()
+    fresh.snapshot()
+    assert stats.COUNTERS == 13
+    assert np.array_equal(plain.snap[:, :, :stats.COUNTERS], fresh.snap[:, :, :stats.COUNTERS])
+    assert not plain.snap[:, :, stats.COUNTERS:].any()
+
+
+def test_combined_frames_stay_out_of_the_window():
+    st = stats.Statistics()
+    st.windows[0].configure(1)
+    assert not st.deliver_status(status_word(0, 0, 0, 2, True), harq_word(0, False, False, 1))
+    assert not st.deliver_status(status_word(0, 0, 0, 8, True), harq_word(0, True, False, 2))
+    assert st.deliver_status(status_word(0, 0, 0, 4, True), harq_word(1, False, True, 1))
+    assert st.windows[0].mean == 768  # (2 + 4) / 2
+    assert st.windows[0].windows == 1
+
+
+def test_window_skips_combined_frames():
+    win = stats.Window(1)
+    win.deliver(1)
+    assert not win.deliver(8, harq_word(3, True, False, 3))
+    assert win.count == 1
+    assert win.deliver(3, harq_word(3, False, False, 1))
+    assert win.mean == 512
