@@ -153,6 +153,7 @@ module btn_csr
   logic sel_stat_harq;
   logic sel_flush;
   logic sel_harq_valid;
+  logic [HARQ_PROCS-1:0] harq_valid;  // HARQ_VALID read value, 0 without HARQ
   logic sel_ct;
   logic sel_read_only;
   logic mapped;
@@ -189,11 +190,16 @@ module btn_csr
   if (HARQ) begin : g_harq_decode
     assign sel_flush = (i_paddr == REG_HARQ_FLUSH);
     assign sel_harq_valid = (i_paddr == REG_HARQ_VALID);
+    assign harq_valid = i_harq_valid;
     assign sel_stat_harq = (i_paddr[STAT_STREAM_BIT] == 1'(HARQ_STREAM))
         && (32'(i_paddr[STAT_COUNTER_LSB+:STAT_COUNTER_W]) < STAT_FH_COUNTERS);
   end else begin : g_no_harq_decode
+    logic [HARQ_PROCS-1:0] unused_valid;
+
+    assign unused_valid = i_harq_valid;
     assign sel_flush = 1'b0;
     assign sel_harq_valid = 1'b0;
+    assign harq_valid = '0;
     assign sel_stat_harq = 1'b0;
   end
 
@@ -377,9 +383,7 @@ module btn_csr
         value[WIN_MEAN_WINDOWS_LSB+:WIN_COUNT_W] = i_win_count[addr[WIN_MEAN_STREAM_BIT]];
       end
       default: begin
-        if (HARQ && (addr == REG_HARQ_VALID)) begin
-          value[HARQ_PROCS-1:0] = i_harq_valid;
-        end
+        value[HARQ_PROCS-1:0] = (addr == REG_HARQ_VALID) ? harq_valid : '0;
         if ((addr & MCS_WINDOW_MASK) == REG_MCS_SHADOW_BASE) begin
           value = 32'(shadow_r[addr[MCS_STREAM_BIT]][addr[MCS_ENTRY_LSB+:ENTRY_W]]);
         end
@@ -614,15 +618,22 @@ module btn_csr
   assign o_win_restart   = win_restart_r;
   assign o_stat_snapshot = wr_snap && wdata_r[STAT_SNAP_TAKE_BIT];
 
-  // HARQ FLUSH
+  // HARQ FLUSH AND MISS
   // The flush clears the valid flags at the end of the write's access cycle.
+  logic [IRQ_BITS-1:0] harq_event;
+
   if (HARQ) begin : g_harq_flush
     logic wr_flush;
 
     assign wr_flush     = local_write_r && (addr_r == REG_HARQ_FLUSH);
     assign o_harq_flush = wr_flush ? wdata_r[HARQ_PROCS-1:0] : '0;
+    assign harq_event   = IRQ_BITS'(i_harq_miss) << IRQ_HARQ_MISS;
   end else begin : g_no_harq_flush
+    logic unused_miss;
+
+    assign unused_miss  = i_harq_miss;
     assign o_harq_flush = '0;
+    assign harq_event   = '0;
   end
 
   // INTERRUPT CAUSES
@@ -642,9 +653,7 @@ module btn_csr
     irq_events[IRQ_COMMIT1]  = i_commit_landed[1];
     irq_events[IRQ_WIN0]     = i_win_done[0];
     irq_events[IRQ_WIN1]     = i_win_done[1];
-    if (HARQ) begin
-      irq_events[IRQ_HARQ_MISS] = i_harq_miss;
-    end
+    irq_events               = irq_events | harq_event;
     irq_clear      = wr_irq_status ? wdata_r[IRQ_BITS-1:0] : '0;
     irq_status_nxt = (irq_status_r & ~irq_clear) | irq_events;
   end

@@ -338,21 +338,19 @@ module btn_stat
     end
   end
 
+  // The HARQ counters read 0 without HARQ, where they are never mapped.
+  logic [HARQ_FRAME_COUNTERS-1:0][STAT_W-1:0] rd_words;
+
+  assign rd_words = {harq_rd_data, frame_rd_data[rd_stream_r]};
+
   always_comb begin
     rd_value = '0;
     if (rd_backpressure_r) begin
       rd_value = flush_rd_data[rd_stream_r];
     end else if (rd_mapped_r) begin
-      for (int k = 0; k < FRAME_COUNTERS; k++) begin
+      for (int k = 0; k < HARQ_FRAME_COUNTERS; k++) begin
         if (rd_index_r == STAT_COUNTER_W'(k)) begin
-          rd_value = frame_rd_data[rd_stream_r][k];
-        end
-      end
-      if (HARQ) begin
-        for (int k = 0; k < HARQ_COUNTERS; k++) begin
-          if (rd_index_r == STAT_COUNTER_W'(FRAME_COUNTERS + k)) begin
-            rd_value = harq_rd_data[k];
-          end
+          rd_value = rd_words[k];
         end
       end
     end
