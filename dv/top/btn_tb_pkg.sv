@@ -6,14 +6,15 @@ package btn_tb_pkg;
   localparam int MAX_KEEP_W = MAX_IN_W / 8;
   localparam int MAX_OUT_W = 16 * MAX_Z;
   localparam int MAX_FRAME_OUT_W = 3 * MAX_OUT_W;
-  localparam int STATUS_W = 24;
+  localparam int STATUS_W = 32;  // egress TUSER of btn_fh, zero-extended from 24 bits elsewhere
+  localparam int MAX_USER_W = 10;  // LLR TUSER of btn_fh
 
   // SOURCE FRAMES
   class tb_beat;
     logic [MAX_IN_W-1:0]   data;
     logic [MAX_KEEP_W-1:0] keep;
     logic                  last;
-    logic [4:0]            user;
+    logic [MAX_USER_W-1:0] user;
     int                    gap;  // idle cycles before the beat
   endclass
 

@@ -12,6 +12,17 @@ module btn_top_tb;
   localparam int NUM_PORTS = 1;
   localparam int LANES = 8 * Z;
 `endif
+`ifdef TB_FH
+  localparam bit HARQ = 1'b1;
+  localparam int IN_USER_W = TUSER_FH_IN_W;
+  localparam int OUT_USER_W = TUSER_FH_OUT_W;
+  localparam int COUNTERS_PER_ENTRY = STAT_FH_COUNTERS;
+`else
+  localparam bit HARQ = 1'b0;
+  localparam int IN_USER_W = TUSER_IN_W;
+  localparam int OUT_USER_W = TUSER_OUT_W;
+  localparam int COUNTERS_PER_ENTRY = STAT_COUNTERS;
+`endif
   localparam int IN_W = 5 * LANES;
   localparam int KEEP_W = IN_W / 8;
   localparam int OUT_W = 16 * Z;
@@ -33,14 +44,14 @@ module btn_top_tb;
   logic [IN_W-1:0]   in_data  [NUM_PORTS];
   logic [KEEP_W-1:0] in_keep  [NUM_PORTS];
   logic              in_last  [NUM_PORTS];
-  logic [4:0]        in_user  [NUM_PORTS];
+  logic [IN_USER_W-1:0] in_user [NUM_PORTS];
 
   logic                  out_valid;
   logic                  out_ready = 1'b0;
   logic [OUT_W-1:0]      out_data;
   logic [OUT_KEEP_W-1:0] out_keep;
   logic                  out_last;
-  logic [STATUS_W-1:0]   out_user;
+  logic [OUT_USER_W-1:0] out_user;
 
   logic        psel = 1'b0;
   logic        penable = 1'b0;
@@ -124,7 +135,11 @@ module btn_top_tb;
   assign cw_last   = 1'b0;
   assign cw_user   = '0;
 `else
+`ifdef TB_FH
+  btn_fh #(
+`else
   btn_trx #(
+`endif
       .Z        (Z),
       .NUM_CORES(NUM_CORES)
   ) u_dut (
@@ -233,7 +248,7 @@ module btn_top_tb;
   logic [OUT_W-1:0]      out_data_r;
   logic [OUT_KEEP_W-1:0] out_keep_r;
   logic                  out_last_r;
-  logic [STATUS_W-1:0]   out_user_r;
+  logic [OUT_USER_W-1:0] out_user_r;
 
   always @(posedge clk) begin
     if (rst_n && out_stall_r) begin
@@ -309,9 +324,14 @@ module btn_top_tb;
   end
 
   function automatic string status_text(logic [STATUS_W-1:0] status);
-    return $sformatf("stream %0d entry %0d flips %0d iter %0d parity %0d gov %0d len %0d",
+    string text;
+    text = $sformatf("stream %0d entry %0d flips %0d iter %0d parity %0d gov %0d len %0d",
                      status[0], status[4:1], status[16:5], status[20:17], status[21],
                      status[22], status[23]);
+    if (HARQ)
+      text = {text, $sformatf(" process %0d combined %0d miss %0d count %0d", status[27:24],
+                              status[28], status[29], status[31:30])};
+    return text;
   endfunction
 
   // The rest of a kept last byte carries no information bit and is not checked
@@ -417,9 +437,9 @@ module btn_top_tb;
     beat.data[OUT_W-1:0] = out_data;
     beat.keep[OUT_KEEP_W-1:0] = out_keep;
     beat.last = out_last;
-    beat.user = out_user;
+    beat.user = STATUS_W'(out_user);
     beat.cycle = cycle;
-    if (current.size() > 0 && out_user !== current[0].user)
+    if (current.size() > 0 && beat.user !== current[0].user)
       fail($sformatf("TUSER changed within a frame: %h then %h", current[0].user, out_user));
     current.push_back(beat);
     if (out_last) begin
@@ -470,6 +490,8 @@ module btn_top_tb;
   end
 
   // APB TASKS
+  int apb_waits_at[logic [15:0]];  // wait states of the last access to each address
+
   function automatic bit code_table_address(logic [15:0] addr);
     return addr == REG_CT_WSEL || addr == REG_COMMIT || addr == REG_COMMIT_STS ||
         (addr >= 16'h0200 && addr < 16'h0400) || (addr >= 16'h0500 && addr < 16'h0600) ||
@@ -501,6 +523,7 @@ module btn_top_tb;
     err     = apb_err_r;
     psel    = 1'b0;
     penable = 1'b0;
+    apb_waits_at[addr] = waits;
     if (waits > 0 && !code_table_address(addr))
       fail($sformatf("APB access to %h took %0d wait states", addr, waits));
   endtask
@@ -610,7 +633,7 @@ module btn_top_tb;
         in_data[p] = beat.data[IN_W-1:0];
         in_keep[p] = beat.keep[KEEP_W-1:0];
         in_last[p] = beat.last;
-        in_user[p] = beat.user;
+        in_user[p] = beat.user[IN_USER_W-1:0];
         src_first_beat[p] = (b == 0);
         do @(negedge clk); while (!in_fire_r[p] && frame.phase == phase);
         if (frame.phase != phase) break;
@@ -1413,7 +1436,7 @@ module btn_top_tb;
         enc_data = beat.data[ENC_W-1:0];
         enc_keep = beat.keep[ENC_W/8-1:0];
         enc_last = beat.last;
-        enc_user = beat.user;
+        enc_user = beat.user[4:0];
         enc_first_beat = (b == 0);
         do @(negedge clk); while (!enc_fire_r && frame.phase == phase);
         if (frame.phase != phase) break;
@@ -1600,9 +1623,9 @@ module btn_top_tb;
   end
 
   // STATISTICS MONITOR
-  longint stat_live[2][16][STAT_COUNTERS];  // current interval
-  longint stat_snap[2][16][STAT_COUNTERS];  // last completed interval
-  longint stat_run[2][16][STAT_COUNTERS];  // every event since reset
+  longint stat_live[2][16][COUNTERS_PER_ENTRY];  // current interval
+  longint stat_snap[2][16][COUNTERS_PER_ENTRY];  // last completed interval
+  longint stat_run[2][16][COUNTERS_PER_ENTRY];  // every event since reset
   int bp_pending[NUM_PORTS];
   int bp_entry[NUM_PORTS];
   bit bp_in_frame[NUM_PORTS];
@@ -1634,7 +1657,7 @@ module btn_top_tb;
   function automatic void stat_clear();
     for (int s = 0; s < 2; s++) begin
       for (int e = 0; e < 16; e++) begin
-        for (int k = 0; k < STAT_COUNTERS; k++) begin
+        for (int k = 0; k < COUNTERS_PER_ENTRY; k++) begin
           stat_live[s][e][k] = 0;
           stat_snap[s][e][k] = 0;
           stat_run[s][e][k]  = 0;
@@ -1687,6 +1710,14 @@ module btn_top_tb;
     if (iterations < 1 || iterations > MAX_ITER)
       fail($sformatf("delivered frame with %0d iterations", iterations));
     else stat_add(s, e, STAT_ITER_BASE + iterations - 1, 1);
+
+    // HARQ counters, and combined frames stay out of the window
+    if (HARQ && s == HARQ_STREAM) begin
+      stat_add(s, e, STAT_COMBINED, longint'(status[28]));
+      stat_add(s, e, STAT_COMBINED_FAIL, longint'(status[28] && !status[21]));
+      stat_add(s, e, STAT_MISS, longint'(status[29]));
+      if (status[28]) return;
+    end
 
     win_sum[s] += iterations;
     win_count[s]++;
@@ -1793,7 +1824,7 @@ module btn_top_tb;
       end
 
       if (out_valid && out_ready && out_last) begin
-        count_delivered(out_user);
+        count_delivered(STATUS_W'(out_user));
         delivery_cycle = stat_cycle;
       end
       if (cw_valid && cw_ready && cw_last && cw_user[4])
@@ -1813,7 +1844,8 @@ module btn_top_tb;
         if (!snap_read) snapshots_unread++;
         stat_snap = stat_live;
         for (int i = 0; i < 2; i++)
-        for (int e = 0; e < 16; e++) for (int k = 0; k < STAT_COUNTERS; k++) stat_live[i][e][k] = 0;
+        for (int e = 0; e < 16; e++)
+        for (int k = 0; k < COUNTERS_PER_ENTRY; k++) stat_live[i][e][k] = 0;
         snapshots++;
         snap_read = 1'b0;
         snap_cycle = stat_cycle;
@@ -1832,9 +1864,10 @@ module btn_top_tb;
     logic   [31:0] want;
     logic          err;
     longint        bin_sum = 0;
-    for (int k = 0; k < STAT_COUNTERS; k++) begin
+    int            counters = (HARQ && s == HARQ_STREAM) ? COUNTERS_PER_ENTRY : STAT_COUNTERS;
+    for (int k = 0; k < counters; k++) begin
       want = 32'(stat_snap[s][e][k]);
-      if (k >= STAT_ITER_BASE) bin_sum += stat_snap[s][e][k];
+      if (k >= STAT_ITER_BASE && k < STAT_COUNTERS) bin_sum += stat_snap[s][e][k];
       apb_read(stat_addr(s, e, k), rdata, err);
       if (want != 0) nonzero++;
       if (err) fail($sformatf("STAT stream %0d entry %0d counter %0d: PSLVERR", s, e, k));
@@ -2091,6 +2124,60 @@ module btn_top_tb;
                      gate_accept[p], target));
   endtask
 
+  // A write placed offset cycles from the acceptance of the gated first beat of port p, and the
+  // offset measured as the PREADY cycle less the acceptance cycle. With waits below 0 the wait
+  // states of the last access to the same address are used, because a CT_WSEL write that opens
+  // a bank cannot be repeated just to measure them.
+  task automatic sync_gated(int p, int offset, logic [15:0] addr, logic [31:0] data, int waits,
+                            longint limit);
+    logic   [31:0] rdata;
+    logic          err;
+    longint        begun;
+    longint        target;
+    longint        ready_at;
+    longint        measured;
+    int            high = 0;
+    bit            ok;
+    if (waits < 0) begin
+      if (!apb_waits_at.exists(addr)) begin
+        fail($sformatf("no earlier access to %h gives its wait states", addr));
+        return;
+      end
+      waits = apb_waits_at[addr];
+    end
+    gate_reached(p, limit, ok);
+    if (!ok) return;
+    begun = cycle;
+    while (high < 8 && cycle - begun < limit) begin
+      high = port_ready(p) ? high + 1 : 0;
+      @(negedge clk);
+    end
+    if (high < 8) begin
+      fail($sformatf("%s TREADY never stayed high before the gated beat", port_name(p)));
+      return;
+    end
+
+    // Beat and write
+    target = cycle + 4 + waits + (offset < 0 ? -offset : 0);
+    gate_accept[p] = -1;
+    gate_go[p] = target - 1;
+    while (cycle < target + offset - 2 - waits) @(negedge clk);
+    apb_transfer(1'b1, addr, data, 4'hF, rdata, err);
+    ready_at = cycle;
+    begun = cycle;
+    while (gate_accept[p] < 0 && cycle - begun < limit) @(negedge clk);
+
+    // Measured offset
+    measured = ready_at - gate_accept[p];
+    $display("FIGURE sync_%h_%s_offset_%0d measured %0d waits %0d", addr, port_name(p), offset,
+             measured, apb_waits_at[addr]);
+    if (err) fail($sformatf("timed write %h = %h got PSLVERR", addr, data));
+    if (gate_accept[p] < 0) fail($sformatf("%s gated beat never taken", port_name(p)));
+    else if (measured != longint'(offset))
+      fail($sformatf("write %h ended %0d cycles from the gated first beat, wanted %0d", addr,
+                     measured, offset));
+  endtask
+
   // The encoder input stalls on a frame's last beat while the coded output is held, and takes
   // it a fixed delay after the hold ends. The delay is measured here.
   longint cw_delay = -1;
@@ -2343,6 +2430,13 @@ module btn_top_tb;
         cw_pat_len = a;
         cw_pat = mask;
       end
+      "SYNCW": begin
+        // Port a, offset b, address c, data d, wait states (-1 for the last seen) and a limit
+        int waits;
+        int limit;
+        void'($sscanf(line, "SYNCW %d %d %h %h %d %d", a, b, c, d, waits, limit));
+        sync_gated(a, b, 16'(c), 32'(d), waits, longint'(limit));
+      end
       "APBIN": begin
         // Input a, offset b, address c, data d, then the wait states (-1 to measure) and a limit
         int waits;
@@ -2579,7 +2673,7 @@ module btn_top_tb;
       "EGO", "EWAIT", "CWWAIT", "CWBP", "CWHOLD", "EEND", "EMARK", "ETPUT", "ESTEP", "EFIRST", "STATCHK",
           "STATALL", "STATMIN", "STATRUN", "STATMODEL", "STATDONE", "WINLAT", "SNAPEND", "WINREAD",
           "IRQMEET", "WINSUM", "STEPDROP", "STATPART", "GATE", "CWDELAY", "SNAPIN", "SNAPABORT", "SNAPUNPARK",
-          "CWPAT", "WAIT_CWMID", "APBIN":
+          "CWPAT", "WAIT_CWMID", "APBIN", "SYNCW":
       codec_command_run(cmd, line);
       default: known = 1'b0;
     endcase

@@ -6,7 +6,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from btn_model import channel, codes, fixed, stats  # noqa: E402
+from btn_model import channel, codes, fixed, harq, stats  # noqa: E402
 
 # REGISTERS
 ID = 0x0000
@@ -43,6 +43,8 @@ STAT_SNAP = 0x0064
 WIN_CFG = 0x0068
 WIN_MEAN = (0x006C, 0x0070)
 VERSION = 0x0074
+HARQ_FLUSH = 0x0080
+HARQ_VALID = 0x0084
 STAT_BASE = 0x1000
 GOV_THR_RESET = 9 | 11 << 8 | 13 << 16 | 15 << 24
 GOV_LIM_RESET = 6 | 4 << 4 | 3 << 8 | 2 << 12 | 2 << 16
@@ -66,6 +68,19 @@ def mcs_word(bank, code, shorten=0, punct=False, max_iter=8, valid=True):
             | shorten << 10)
 
 
+class BuildName(str):
+    """Build name of a bench. btn_fh is the TRX build with HARQ combining, so "fh" also
+    compares equal to "trx" and every TRX test runs on it unchanged."""
+
+    def __eq__(self, other):
+        return str.__eq__(self, other) or (str.__eq__(self, "fh") and other == "trx")
+
+    def __ne__(self, other):
+        return not self.__eq__(other)
+
+    __hash__ = str.__hash__
+
+
 class Entry:
     def __init__(self, word):
         self.valid = bool(word & 1)
@@ -80,12 +95,15 @@ class Bench:
     """One test: the sequencer script, source beats and expected frames."""
 
     def __init__(self, build, z, seed, cores=8):
-        self.build = build
+        self.build = BuildName(build)
+        self.fh = build == "fh"
+        self.harq = harq.HarqState(z) if self.fh else None
         self.z = z
         self.cores = cores
         self.rng = np.random.default_rng(seed)
         self.ports = 2 if build == "rx2" else 1
         self.lanes = (4 if build == "rx2" else 8) * z
+        self.sync = [None] * self.ports  # timed write waiting for the next frame of a port
         self.script = ["TIMEOUT 3000000", "GOV 1"]
         self.src = [[] for _ in range(self.ports)]
         self.exp = [[] for _ in range(2)]
@@ -94,6 +112,7 @@ class Bench:
         self.token = [0] * self.ports
         self.auto = [True] * self.ports
         self.phase = 0
+        self.harq_word = 0  # HARQ word of the last frame decided
         self.history = z <= 16
         self.init_encoder()
         self.clear_state()
@@ -104,6 +123,8 @@ class Bench:
         self.shadow = [[0] * 16 for _ in range(2)]
         self.active = [[0] * 16 for _ in range(2)]
         self.et = False
+        if self.harq is not None:
+            self.harq.reset()
 
     # SCRIPT
     def cmd(self, text):
@@ -136,6 +157,7 @@ class Bench:
     def release(self, port, token=None):
         self.cmd(f"GO {port} {self.token[port] if token is None else token}")
         self.auto[port] = True
+        self._sync_command(port)
 
     def hold_all(self, ports=None):
         """Hold the ports in order, every port by default, and return their tokens."""
@@ -177,8 +199,11 @@ class Bench:
 
     # CODE TABLE
     def open(self, bank):
+        """Open a bank. The write must succeed, and it invalidates the bank's HARQ processes."""
         self.write(CT_WSEL, bank)
         self.open_bank = bank
+        if self.harq is not None:
+            self.harq.open_bank(bank)
 
     def close(self):
         self.write(CT_WSEL, 2)
@@ -263,14 +288,23 @@ class Bench:
         return llrs
 
     def frame(self, port, entry, kind="awgn", ebn0=3.0, gap=0, beat_gap=0, error=None,
-              stream=None, llrs=None, pause=None, token=None, cut=None):
+              stream=None, llrs=None, pause=None, token=None, cut=None, process=0, retx=False):
         """Queue one frame on a port and its expected egress frame.
 
         error is None or one of early, late, keep_mid, keep_last, keep_extra,
         abort (the frame stops without TLAST after some beats). cut sets the
         number of beats sent by early and abort, drawn at random otherwise.
         pause is (beat, cycles), an idle stretch before that beat.
+
+        In btn_fh, process and retx go into TUSER, and a frame with a good
+        header is decided by the HARQ model here, so frames must be added in
+        the order in which the port accepts them. An error invalidates the
+        process right after the decision.
         """
+        if not self.fh and (process or retx):
+            raise ValueError("HARQ process and retransmission exist in btn_fh only")
+        if not 0 <= process < harq.PROCESSES:
+            raise ValueError(f"HARQ process {process} outside 0..{harq.PROCESSES - 1}")
         own = self.port_stream(port)
         tuser_stream = own if stream is None else stream
         code, ent = self.lookup(own, entry)
@@ -288,7 +322,7 @@ class Bench:
         last_lanes = n - (beats - 1) * lanes
         full_keep = (1 << (lanes * 5 // 8)) - 1
         last_keep = (1 << _bytes(last_lanes * 5)) - 1
-        user = tuser_stream << 4 | entry
+        user = tuser_stream << 4 | entry | process << 5 | int(retx) << 9
 
         # Beats as sent
         padded = np.concatenate([llrs, self.rng.integers(-16, 16, beats * lanes - n)])
@@ -325,12 +359,15 @@ class Bench:
             sent[-1][2] = False
 
         # Source lines
-        if token is None and self.auto[port]:
+        released = token is None and self.auto[port]
+        if released:
             self.token[port] += 1
             self.cmd(f"GO {port} {self.token[port]}")
         token = self.token[port] if token is None else token
         index = self.frame_count[port]
         self.frame_count[port] += 1
+        if released:
+            self._sync_command(port)
         expect = good
         lines = [f"F {index} {self.phase} {token} {own} {int(expect)}"]
         for b, (data, keep, last) in enumerate(sent):
@@ -341,6 +378,7 @@ class Bench:
         lines.append("E")
         self.src[port].extend(lines)
         if not good:
+            self._sync_apply(port, index, after=True)
             return None
 
         # LLRs as the ingress uses them
@@ -360,19 +398,32 @@ class Bench:
                 break
 
         frame_llrs = fixed.insert(code, used, ent.shorten, ent.punct)
+        word = 0
+        if self.fh:
+            decision, frame_llrs = self.harq.decide(process, retx, ent.bank, ent.code,
+                                                    ent.shorten, frame_llrs)
+            word = decision.word()
+            self.harq_word = word
+            if len_err:
+                self.harq.drop(process)
+        self._sync_apply(port, index, after=True)
         result = fixed.decode(code, frame_llrs, ent.max_iter, self.et, ent.shorten,
                               ent.punct)
-        self._expect(own, entry, result, code, ent, len_err)
+        self._expect(own, entry, result, code, ent, len_err, word)
         return result
 
-    def _expect(self, stream, entry, result, code, ent, len_err):
+    def _expect(self, stream, entry, result, code, ent, len_err, harq_word=None):
+        """Expected egress frame. A test that replaces the expectation of the frame it has
+        just added leaves harq_word out, and the frame's own decision is used."""
+        if harq_word is None:
+            harq_word = self.harq_word
         delivered = code.k - ent.shorten
         out_w = 16 * self.z
         beats = math.ceil(delivered / out_w)
         last_keep = (1 << _bytes(delivered - out_w * (beats - 1))) - 1
         status = (stream | entry << 1 | result.flips << 5 | result.iterations << 17
                   | int(result.parity_ok) << 21 | int(result.gov_cut) << 22
-                  | int(len_err) << 23)
+                  | int(len_err) << 23 | harq_word << 24)
         index = self.exp_count[stream]
         self.exp_count[stream] += 1
         lines = [f"X {index} {self.phase} {status:x} {beats} {last_keep:x} "
@@ -385,6 +436,68 @@ class Bench:
 
     def _any_code(self):
         return codes.load_code("a", "910", self.z)
+
+    # HARQ
+    def harq_flush(self, mask, err=0):
+        self.write(HARQ_FLUSH, mask, err)
+        if not err:
+            self.harq.flush(mask)
+
+    def read_harq_valid(self):
+        """HARQ_VALID against the model, after the frames before it have been sent."""
+        self.read(HARQ_VALID, self.harq.valid_mask())
+
+    def sync_write(self, port, addr, data, offset, waits=None, timeout=20000):
+        """Write a register offset cycles from the first beat of the port's next frame.
+
+        offset is the PREADY cycle of the write less the cycle that accepts
+        the first beat, and the bench fails the test when the measured offset
+        differs. The next frame() of the port is the timed one, and the command
+        enters the script when that frame is released. HARQ_FLUSH and a CT_WSEL
+        that opens a bank reach the HARQ model after the frame's decision for
+        offset 0 and above, and before it otherwise. waits of None takes the
+        wait states of the last CT_WSEL access for CT_WSEL, and 0 otherwise.
+        """
+        if self.sync[port] is not None:
+            raise ValueError(f"port {port} already has a timed write waiting")
+        if waits is None:
+            waits = -1 if addr == CT_WSEL else 0
+        index = self.frame_count[port]
+        self.cmd(f"GATE {port} {index} 0")
+        self.sync[port] = {"index": index, "addr": addr, "data": data, "offset": offset,
+                           "waits": waits, "timeout": timeout, "sent": False,
+                           "applied": False}
+        if offset < 0:
+            self._sync_apply(port, index, after=False)
+
+    def _sync_command(self, port):
+        sync = self.sync[port]
+        if sync is None or sync["sent"] or self.frame_count[port] <= sync["index"]:
+            return
+        self.cmd(f"SYNCW {port} {sync['offset']} {sync['addr']:x} {sync['data']:x} "
+                 f"{sync['waits']} {sync['timeout']}")
+        sync["sent"] = True
+        self._sync_done(port)
+
+    def _sync_apply(self, port, index, after):
+        sync = self.sync[port]
+        if sync is None or sync["applied"] or sync["index"] != index:
+            return
+        if after != (sync["offset"] >= 0):
+            return
+        addr, data = sync["addr"], sync["data"]
+        if addr == HARQ_FLUSH and self.harq is not None:
+            self.harq.flush(data)
+        elif addr == CT_WSEL:
+            self.open_bank = data if data in (0, 1) else None
+            if data in (0, 1) and self.harq is not None:
+                self.harq.open_bank(data)
+        sync["applied"] = True
+        self._sync_done(port)
+
+    def _sync_done(self, port):
+        if self.sync[port]["sent"] and self.sync[port]["applied"]:
+            self.sync[port] = None
 
     # ENCODER
     def init_encoder(self):
@@ -515,7 +628,11 @@ class Bench:
                 if line.startswith("X "):
                     fields = line.split()
                     if phase is None or int(fields[2]) == phase:
-                        counts.deliver_status(int(fields[3], 16))
+                        status = int(fields[3], 16)
+                        if self.fh:
+                            counts.deliver_status(status & 0xFFFFFF, harq=status >> 24)
+                        else:
+                            counts.deliver_status(status)
         for line in self.cw:
             fields = line.split()
             if phase is None or int(fields[2]) == phase:
@@ -535,6 +652,8 @@ class Bench:
 
     # OUTPUT
     def write_files(self, folder):
+        if any(sync is not None for sync in self.sync):
+            raise ValueError("a timed write has no frame released after it")
         folder = Path(folder)
         folder.mkdir(parents=True, exist_ok=True)
         (folder / "script.txt").write_text("\n".join(self.script) + "\n")

@@ -8,7 +8,7 @@ PYTHON ?= python3
 
 # CONFIGURATIONS
 # A configuration is build_zZ with _cN added for a core count N other than 8
-# (trx_z16, rx2_z64, trx_z16_c2)
+# (trx_z16, rx2_z64, fh_z16, trx_z16_c2)
 TOPTB_CONFIG ?= trx_z16
 TOPTB_CORES ?= 8
 TOPTB_NAME = $(TOPTB_CONFIG)$(if $(filter-out 8,$(TOPTB_CORES)),_c$(TOPTB_CORES))
@@ -54,7 +54,7 @@ TOPTB_INIT ?= 2
 TOPTB_SVA := $(addprefix $(TOPTB_ROOT)/dv/formal/,btn_top_sva.sv btn_ctab_sva.sv btn_core_sva.sv \
   btn_stat_sva.sv btn_lbuf_record.sv btn_lbuf_sva.sv btn_csr_sva.sv btn_ing_record.sv btn_ing_sva.sv \
   btn_gov_sva.sv btn_sva_bind.sv)
-# The encoder checks go into TRX builds only, because RX2 has no encoder
+# The encoder checks go into the TRX and FH builds only, because RX2 has no encoder
 TOPTB_ENC_SVA := $(addprefix $(TOPTB_ROOT)/dv/formal/,btn_enc_record.sv btn_enc_sva.sv btn_enc_bind.sv)
 TOPTB_SVA += $(addprefix $(TOPTB_ROOT)/dv/top/,btn_turn_pkg.sv btn_turn_mon.sv btn_turn_bind.sv)
 TOPTB_SOURCES := $(wildcard $(TOPTB_ROOT)/rtl/*.sv $(TOPTB_ROOT)/rtl/macros/*.sv) $(wildcard $(TOPTB_ROOT)/rtl/*.f) \
@@ -118,8 +118,9 @@ $(TOPTB_OUT)/%/obj/btn_top_tb: $(TOPTB_SOURCES) $(TOPTB_VLT) $(TOPTB_COV_SOURCES
 	mkdir -p $(TOPTB_OUT)/$*
 	cd $(TOPTB_ROOT) && $(VERILATOR) $(TOPTB_FLAGS) -GZ=$(toptb_z) \
 	  -GNUM_CORES=$(toptb_cores) $(if $(filter rx2,$(toptb_build)),-DTB_RX2) \
+	  $(if $(filter fh,$(toptb_build)),-DTB_FH) \
 	  -F rtl/btn_$(toptb_build).f dv/top/btn_tb_pkg.sv dv/top/btn_top_tb.sv $(call toptb_local,$(TOPTB_SVA) \
-	  $(if $(filter trx,$(toptb_build)),$(TOPTB_ENC_SVA)) $(toptb_cov)) \
+	  $(if $(filter trx fh,$(toptb_build)),$(TOPTB_ENC_SVA)) $(toptb_cov)) \
 	  --Mdir $(TOPTB_OUT)/$*/obj -o btn_top_tb > $(TOPTB_OUT)/$*/build.log 2>&1 || \
 	  (tail -40 $(TOPTB_OUT)/$*/build.log; exit 1)
 
@@ -129,16 +130,18 @@ FORCE:
 # A build that fails leaves no binary, and the runner then fails its tests
 # The Z = 64 builds take longest, so they start first
 toptb-bins:
-	-$(TOPTB_SUBMAKE) $(foreach c,trx_z64 rx2_z64 trx_z16 rx2_z16,$(call TOPTB_BIN,$(c)))
+	-$(TOPTB_SUBMAKE) $(foreach c,trx_z64 rx2_z64 trx_z16 rx2_z16 fh_z16,$(call TOPTB_BIN,$(c)))
 
 # TEST RUNS
 toptb-test: toptb-bins
 	$(TOPTB_RUN) --run trx_z16 $(TOPTB_TRX16_TESTS) --run rx2_z16 $(TOPTB_RX216_TESTS) \
-	  --run trx_z64 $(TOPTB_TRX64_TESTS) --run rx2_z64 $(TOPTB_RX264_TESTS)
+	  --run trx_z64 $(TOPTB_TRX64_TESTS) --run rx2_z64 $(TOPTB_RX264_TESTS) \
+	  --run fh_z16 $(TOPTB_FH16_TESTS)
 
 toptb-known-fail: toptb-bins
 	$(TOPTB_RUN) --run trx_z16 $(TOPTB_TRX16_FAIL) --run rx2_z16 $(TOPTB_RX216_FAIL) \
-	  --run trx_z64 $(TOPTB_TRX64_FAIL) --run rx2_z64 $(TOPTB_RX264_FAIL)
+	  --run trx_z64 $(TOPTB_TRX64_FAIL) --run rx2_z64 $(TOPTB_RX264_FAIL) \
+	  $(if $(TOPTB_FH16_FAIL),--run fh_z16 $(TOPTB_FH16_FAIL))
 
 toptb-long:
 	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,trx_z64) $(call TOPTB_BIN,trx_z16) \
@@ -335,3 +338,48 @@ TOPTB_APB_TRX16_FAIL ?=
 TOPTB_APB_RX216_FAIL ?=
 
 $(eval $(call toptb_long_suite,apb,APB))
+
+# HARQ COMBINING (btn_fh)
+# The HARQ cases of dv/top/tests_harq.py and the ordering cases of
+# dv/top/tests_harq_order.py run on fh_z16 in CI.
+TOPTB_HARQ16_TESTS := harq_fresh_combined harq_ir harq_b2b_empty harq_b2b_process harq_interleave \
+  harq_len_err harq_window harq_snap harq_saturate harq_reset harq_tput
+TOPTB_HARQ_ORDER_TESTS := harq_order_flush harq_order_wsel harq_order_move
+# Known failures, each with its reason (none at present)
+TOPTB_FH16_FAIL ?=
+TOPTB_FH16_TESTS ?= $(filter-out $(TOPTB_FH16_FAIL),$(TOPTB_HARQ16_TESTS) $(TOPTB_HARQ_ORDER_TESTS))
+
+# TRX TESTS ON btn_fh
+# Every TRX list of trx_z16, in CI and outside, runs on fh_z16 with HARQ
+# traffic off (process 0, retx 0), so every frame is fresh and its egress TUSER
+# bits 31:24 read 0x40. toptb-fh-long runs the long ones alone. A test is left
+# out only where btn_fh differs from btn_trx by design, each with its reason:
+# - regs_all, apb_strobe, apb_reserved, apb_address, apb_random and
+#   apb_random_long expect PSLVERR for IRQ_STATUS and IRQ_ENABLE bit 8
+#   (HARQ_MISS) or for STAT counters 13 to 15 of stream 0, which btn_fh maps.
+TOPTB_FH_TRX_EXCLUDE := regs_all apb_strobe apb_reserved apb_address apb_random apb_random_long
+# Known failures, each with its reason:
+# - gov_overload: every frame is bit-exact, but btn_fh cuts more frames than
+#   btn_trx on the same stimulus (116 against 104 of 300), so the overload has
+#   drained before the GOV_STS samples and none reads a limit below 8. Samples
+#   800 cycles earlier read a limit of 3.
+TOPTB_FH_TRX_FAIL ?= gov_overload
+TOPTB_FH_TRX_LONG = $(filter-out $(TOPTB_FH_TRX_EXCLUDE) $(TOPTB_FH_TRX_FAIL),$(TOPTB_LONG16_TESTS) \
+  $(TOPTB_STRESS_LONG) $(TOPTB_TURNOVER_LONG16))
+TOPTB_FH_TRX16 = $(filter-out $(TOPTB_FH_TRX_EXCLUDE) $(TOPTB_FH_TRX_FAIL),$(TOPTB_TRX16_TESTS) \
+  $(TOPTB_SCHED_TRX16) $(TOPTB_STRESS16) $(TOPTB_PROG16_TESTS) $(TOPTB_PROG_TRX_ONLY) \
+  $(TOPTB_APB16_TESTS) $(TOPTB_APB_TRX_ONLY)) $(TOPTB_FH_TRX_LONG)
+
+.PHONY: toptb-fh-trx toptb-fh-long toptb-fh-trx-known-fail
+
+toptb-fh-trx:
+	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,fh_z16)
+	$(TOPTB_RUN) --run fh_z16 $(TOPTB_FH_TRX16)
+
+toptb-fh-long:
+	-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,fh_z16)
+	$(TOPTB_RUN) --run fh_z16 $(TOPTB_FH_TRX_LONG)
+
+toptb-fh-trx-known-fail:
+	$(if $(TOPTB_FH_TRX_FAIL),-$(TOPTB_SUBMAKE) $(call TOPTB_BIN,fh_z16))
+	$(if $(TOPTB_FH_TRX_FAIL),-$(TOPTB_RUN) --run fh_z16 $(TOPTB_FH_TRX_FAIL))

@@ -14,6 +14,7 @@ from gen_top import (COMMIT, COMMIT_STS, CORE_PARK, CORE_STS, CT_WSEL, CTRL, DIS
                      ING_ABORT, IRQ_ENABLE, IRQ_STATUS, LBUF_OCC, LEN_ERR, MCS_ACTIVE, MCS_SHADOW,
                      NO_BLOCK, RATE_NAMES, ROB_OCC, RSV_ROB, VERSION, VERSION_VALUE, WIN_CFG,
                      WIN_MEAN, Bench, code_addr, codes, ct_addr, mcs_word, stat_addr)
+from tests_harq import HARQ_TESTS
 from tests_sched import SCHED_TESTS
 
 
@@ -114,8 +115,8 @@ def upper_cores(tb):
 
 
 def id_value(tb):
-    return (0xB7 | (1 if tb.build == "rx2" else 0) << 8 | tb.z << 12 | tb.cores << 20
-            | 4 << 28)
+    build = 2 if tb.fh else 1 if tb.build == "rx2" else 0
+    return 0xB7 | build << 8 | tb.z << 12 | tb.cores << 20 | 4 << 28
 
 
 # TESTS
@@ -174,7 +175,8 @@ def t_regs(tb):
     tb.read(ID, id_value(tb))
     tb.read(VERSION, VERSION_VALUE)
     tb.write(CTRL, 2, err=1)
-    tb.write(IRQ_ENABLE, 0x100, err=1)
+    # IRQ bit 8 is HARQ_MISS in btn_fh, so bit 9 is the first reserved one there
+    tb.write(IRQ_ENABLE, 0x200 if tb.fh else 0x100, err=1)
     tb.write(CT_WSEL, 4, err=1)
     tb.write(CT_WSEL, 3, err=1)
     tb.write(COMMIT, 4, err=1)
@@ -1397,6 +1399,7 @@ TESTS = {
     "reset_busy_long": t_reset_busy_long,
 }
 TESTS.update(SCHED_TESTS)
+TESTS.update(HARQ_TESTS)
 
 
 # RUNNER
@@ -1410,13 +1413,17 @@ def all_tests():
 
 
 def seed_of(name, build, z):
+    # btn_fh runs the stimulus that btn_trx gets for the same test
+    if build == "fh":
+        build = "trx"
     return zlib.crc32(f"{name}-{build}-{z}".encode()) & 0x7FFFFFFF
 
 
 def parse_config(config):
-    """trx_z16 or rx2_z64_c2 as (build, Z, cores)."""
+    """trx_z16, fh_z16 or rx2_z64_c2 as (build, Z, cores)."""
     parts = config.split("_")
-    if len(parts) not in (2, 3) or parts[0] not in ("trx", "rx2") or not parts[1].startswith("z"):
+    if (len(parts) not in (2, 3) or parts[0] not in ("trx", "rx2", "fh")
+            or not parts[1].startswith("z")):
         raise ValueError(f"bad configuration {config}")
     cores = int(parts[2][1:]) if len(parts) == 3 else 8
     return parts[0], int(parts[1][1:]), cores
@@ -1477,7 +1484,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=1, help="simulations run at once")
     parser.add_argument("--run", nargs="+", action="append", required=True,
                         metavar="CONFIGS TEST",
-                        help="comma-separated configs (trx_z16, rx2_z64, trx_z16_c2) then tests")
+                        help="comma-separated configs (trx_z16, fh_z16, trx_z16_c2) then tests")
     args = parser.parse_args()
     root = Path(args.build_dir)
     tasks = [(config, name) for group in args.run for config in group[0].split(",")
