@@ -21,13 +21,15 @@ Units
 ==========  ==================================================================
 Unit        Job
 ==========  ==================================================================
-btn_top     Wires the units for either build
+btn_top     Wires the units for each build
 btn_csr     APB4 slave, control and status registers, MCS shadow maps,
             governor, dispatch and window settings, interrupt
 btn_ctab    Code-table banks, code settings, write checks, bank references,
             active maps and commit landing
 btn_ing     One per LLR port: header lookup, length checks, saturation,
             insertion, realignment into 8Z-LLR words
+btn_harq    ``btn_fh`` only: HARQ process state, decision at header
+            acceptance and soft combining of receive words
 btn_lbuf    16 frame slots in two 1R1W banks by word parity, slot allocation,
             per-stream arrival FIFOs and occupancy
 btn_disp    Picks the next frame by weighted round robin with per-stream
@@ -746,6 +748,73 @@ Encoder output idle between first and last coded beat   0 cycles
 Egress and encoder, first to last TLAST                 4.99 and 5.00
                                                         cycles a frame
 ======================================================  ===================
+
+HARQ combining
+--------------
+
+``btn_fh`` places ``btn_harq`` on the whole write interface between the
+ingress and the LLR buffer. The words, slot, word index, last flag and
+descriptor pass through it together, so the buffer queues a frame at its own
+fifth write exactly as in the other builds, and a frame can never be
+dispatched before its last combined word is in the buffer. The encoder
+stream never passes through the unit.
+
+Decision
+~~~~~~~~
+
+The process state (valid, bank, code, S and a two-bit transmission count for
+each of the 16 processes) sits in reset flops. The ingress hands the header
+(``harq_hdr_t``) to the unit in the header acceptance cycle, and the decision
+comes back combinationally from the state of that cycle. The ingress stores
+the returned ``harq_status_t`` in the frame descriptor, so the decision
+travels with the frame's words and later with its ROB entry to the egress
+TUSER. No queue of decisions is needed, and a decision can never be paired
+with the wrong frame.
+
+The state is updated at the end of the cycle in one pass: the decision of the
+cycle first, then the clears of the cycle (HARQ_FLUSH bits, the length error
+or abort of the frame in progress, and a bank open compared against the bank
+fields the decision leaves). The flush pulse comes from ``btn_csr`` in the
+write's access cycle and the bank-open pulse from ``btn_ctab`` in the
+CT_WSEL completion cycle, which are the cycles the interface defines, so no
+event is moved against a header acceptance.
+
+The ingress raises the drop for a good-header frame in the cycle it accepts
+the beat that shows a length error (``beat_err``), and in the cycle an abort
+closes the frame. The next first beat of the port cannot be accepted before
+the following cycle, so the clear always lands first.
+
+Word pipeline
+~~~~~~~~~~~~~
+
+=====  ========================================================================
+Stage  Work
+=====  ========================================================================
+A      Input register, RAM address 5p + w from the descriptor's process, RAM
+       read for a combined frame
+B      Read data meets the word, per-LLR sat(stored + new) to -15..+15
+C      Output register toward the LLR buffer, and the RAM write of the
+       stored value in its first cycle
+=====  ========================================================================
+
+All three stages move together whenever C is empty or taken, so the unit
+takes and gives one word a cycle with no gap between frames, and
+``o_wr_ready`` is a single gate. A word of a combined frame reads the RAM
+from the address register of stage A. When stage B stalls, the sum is kept
+in the word's own data register, because stage A reads again in every
+cycle. Every word is written, a combined one with the sum.
+
+Words of one process and word index are five words apart, because every
+frame is exactly five words. The pipeline holds at most three words and
+writes a word in its first cycle in stage C, so the write of an earlier
+frame's word always ends before a later frame reads the same address, under
+any stall pattern, and no forwarding is needed. Assertions check this order
+against the words in B and C, check that a read address has been written
+since reset, and check that only words of frames decided combined read the
+RAM. The unit adds three cycles between the ingress and the buffer.
+
+The RAM is 80 words of 40Z bits behind ``btn_ram_1r1w``, as many bits as the
+LLR buffer (40 ``fakeregfile_128x64`` tiles at Z = 64).
 
 Reorder buffer
 --------------

@@ -334,3 +334,100 @@ and the plan before its design, with these results.
      - ``make disp-test`` (a core parked in the cycle after a decision for
        it) and top-level test ``park_staged``. Park with every slot free and
        the result stage full is not a directed case.
+
+Fifth review: HARQ combining
+----------------------------
+
+The plan for HARQ soft combining in ``btn_fh`` (a new unit on the ingress
+write path, process state decided at header acceptance, new status fields,
+registers and counters) was read against the requirements and the released
+design before its design, with these results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 26
+     - The combiner sits on the words only, and the ingress still hands the
+       descriptor to the buffer with its last word. With three cycles
+       through the combiner, words 3 and 4 reach the buffer after the frame
+       is queued, and a dispatcher that loads at once reads the slot's old
+       contents with no flag.
+     - High
+     - The whole write interface (words, slot, word index, last flag and
+       descriptor) passes through ``btn_harq``, so the buffer queues a frame
+       at its own fifth write, and the HARQ status rides in the descriptor.
+     - Top-level test ``harq_b2b_empty``: back-to-back frames, combined
+       ones among them, with an empty buffer and idle cores so that each is
+       loaded in the first cycle it can be, bit-exact against the model.
+   * - 27
+     - A retransmission's first beat is accepted at cycle t, a HARQ_FLUSH
+       of its process completes at t + 1, and a unit that decides at the
+       first word (t + 2) misses where the port order says it combines. A
+       new-data frame that moves its process from bank 1 to bank 0 in the
+       cycle bank 1 opens is cleared by the stale bank field.
+     - Medium
+     - The decision is made at header acceptance, a flush or bank open
+       applies to frames accepted after its cycle, and the bank match uses
+       the state after the same cycle's decision.
+     - Top-level test ``harq_order``: a flush and a bank open in each
+       cycle from three before to three after a retransmission's first
+       beat, and the bank move in the cycle of the open. Unit bench
+       ``make harq-test`` (same-cycle flush, drop and bank open).
+   * - 28
+     - One beat of a retransmission is lost upstream, so TLAST comes a beat
+       early and the later words hold misplaced LLRs, which are summed into
+       the stored codeword and poison every later retransmission.
+     - Medium
+     - A length error or an abort clears its process's valid flag in the
+       cycle the ingress finds it, before the next first beat can be
+       accepted. The frame is still decoded and delivered with its flags.
+     - Top-level test ``harq_len_err``: early TLAST, late TLAST, wrong
+       TKEEP and abort on new-data and combined frames, each followed at
+       once by a retransmission of the same process, which misses.
+   * - 29
+     - Rate 3/4 with 20% of first transmissions failing at eight iterations
+       and the rest at five gives a mean of 5.6, but combined
+       retransmissions converge in about two, so the window reads about 5.0
+       and link adaptation sees a better channel than first transmissions
+       meet.
+     - Medium
+     - The windowed mean takes only frames that were not combined. The
+       histogram counts every frame.
+     - Top-level test ``harq_window``: WIN_MEAN0 over mixed traffic equals
+       the model's mean over the uncombined frames. Statistics unit bench
+       (``make stat-test``, ``btn_fh`` runs).
+   * - 30
+     - A live miss counter counted at the decision beside combined counts
+       taken at delivery splits a frame across two intervals, so no
+       interval gives a consistent ratio.
+     - Low
+     - Misses are counted per MCS entry in ``btn_stat`` at delivery, beside
+       the combined counts. The interrupt cause stays at the decision.
+     - Top-level test ``harq_snap``: snapshots between a missed frame's
+       decision and its delivery.
+   * - 31
+     - The plan asked for TREADY high only after the first frame and left
+       out the reconfiguration run with HARQ traffic, where bank opens now
+       invalidate processes under load.
+     - Low
+     - ``btn_fh`` meets every TRX target unchanged with HARQ traffic,
+       reconfiguration included.
+     - Not yet run: ``make toptb-long``, ``make toptb-gov`` and ``make
+       toptb-reconfig`` on ``btn_fh`` at Z = 64 with HARQ traffic. At Z = 16
+       the smoke test ``harq_tput`` checks TREADY high and the latency
+       bound with every kind of decision.
+   * - 32
+     - The plan said that HARQ = 0 changes no register of the other builds
+       and also that VERSION reads 1.1 in every build of the release.
+     - Low
+     - VERSION is stated as the one register change of the other builds,
+       made with the release that adds the feature.
+     - Not yet run: VERSION still reads 1.0 in every build. The APB
+       register tests of each build read it (``regs``, ``regs_all``,
+       ``apb_address``).

@@ -563,11 +563,37 @@ ingress, governor and encoder proofs are given with them above.
   numbers of the taken and of the queued frames of a stream in a row and
   distinct.
 
+The fronthaul build
+-------------------
+
+The ``btn_fh`` runs prove the same properties on the units with HARQ = 1,
+and add the HARQ fields to their records:
+
+- ``ing_fh`` checks that every word carries the HARQ status that the
+  combiner returned at its header, that a drop is raised only inside a frame
+  with a good header and names that frame's process, that every abort of
+  such a frame drops it, and that the last word has len_err exactly when its
+  frame was dropped.
+- ``rob_fh`` checks that each frame leaves with the HARQ status it was
+  allocated with.
+- ``csr_fh`` covers HARQ_FLUSH, HARQ_VALID, the HARQ_MISS cause and the
+  wait states of the STAT counters 13 to 15 of stream 0.
+- ``statcap_fhs0`` and ``statcap_fhs1`` check the COMBINED, COMBINED_FAIL
+  and MISS counts and the window that leaves combined frames out.
+
+The ``ctab`` wrapper assumes that a register request holds its address and
+data until the acknowledge, which the ``csr`` proofs prove of the register
+block. ``btn_harq`` has no proof yet. Its decision, order and read rules are
+checked only by its concurrent assertions in the unit bench (``make
+harq-test``) and in the top-level ``btn_fh`` runs.
+
 Results
 -------
 
-Every proof is unbounded and every run passes, 21 of 21 within a
-``.ci/run``. The dispatcher proofs use abc pdr and the others k-induction,
+Every proof is unbounded and every run passes. The 21 runs of the two
+released builds passed within a ``.ci/run``, and the five ``btn_fh`` runs
+(``rob_fh``, ``ing_fh``, ``csr_fh``, ``statcap_fhs0`` and ``statcap_fhs1``)
+passed on their own with ``make formal-<run>``. The dispatcher proofs use abc pdr and the others k-induction,
 where the depth is the induction length. K-induction runs with Yices unless
 the table says Bitwuzla. The ``lbuf`` induction step took over eight minutes
 in Yices and about ten seconds in Bitwuzla. For ``statcap``, the induction
@@ -588,6 +614,7 @@ Run            Unit          Build  Engine                  Depth  Result  Runti
 =============  ============  =====  ======================  =====  ======  ========
 rob_trx        btn_rob       TRX    k-induction, Yices      12     pass    37 s
 rob_rx2        btn_rob       RX2    k-induction, Yices      12     pass    159 s
+rob_fh         btn_rob       FH     k-induction, Yices      12     pass    13 s
 disp_trx       btn_disp      TRX    pdr                     n/a    pass    5 s
 disp_rx2       btn_disp      RX2    pdr                     n/a    pass    7 s
 ctab           btn_ctab      both   k-induction, Yices      2      pass    12 s
@@ -599,9 +626,13 @@ statcap_trxs0  btn_stat      TRX    k-induction, Bitwuzla   1      pass    94 s
 statcap_trxs1  btn_stat      TRX    k-induction, Bitwuzla   1      pass    56 s
 statcap_rx2s0  btn_stat      RX2    k-induction, Bitwuzla   1      pass    72 s
 statcap_rx2s1  btn_stat      RX2    k-induction, Bitwuzla   1      pass    71 s
+statcap_fhs0   btn_stat      FH     k-induction, Bitwuzla   1      pass    127 s
+statcap_fhs1   btn_stat      FH     k-induction, Bitwuzla   1      pass    62 s
 csr_trx        btn_csr       TRX    k-induction, Bitwuzla   2      pass    10 s
 csr_rx2        btn_csr       RX2    k-induction, Bitwuzla   2      pass    10 s
+csr_fh         btn_csr       FH     k-induction, Bitwuzla   2      pass    10 s
 ing_trx        btn_ing       TRX    k-induction, Bitwuzla   1      pass    11 s
+ing_fh         btn_ing       FH     k-induction, Bitwuzla   1      pass    11 s
 ing_rx2s0      btn_ing       RX2    k-induction, Bitwuzla   1      pass    11 s
 ing_rx2s1      btn_ing       RX2    k-induction, Bitwuzla   1      pass    11 s
 gov            btn_gov       both   k-induction, Yices      1      pass    2 s

@@ -115,8 +115,8 @@ satisfied clear.
 Builds and ports
 ----------------
 
-Two builds are shipped, each as its own top module with only its own ports.
-Both instantiate ``btn_top`` with the build fixed.
+Three builds are shipped, each as its own top module with only its own
+ports. Each instantiates ``btn_top`` with the build fixed.
 
 ================  ==========================================================
 Top module        Build
@@ -125,9 +125,11 @@ Top module        Build
                   and the transmit stream (stream 1) on the encoder ports
 ``btn_rx2``       RX2: two receive streams on two 4Z-lane LLR ports
                   (port p carries stream p)
+``btn_fh``        TRX with HARQ soft combining on the receive stream (see
+                  HARQ combining)
 ================  ==========================================================
 
-Parameters of both tops:
+Parameters of every top:
 
 =============  =======  =====================================================
 Parameter      Default  Meaning
@@ -188,6 +190,9 @@ o_irq                   out    1         Level interrupt, active high
 encoder ports, and two LLR ports ``i_llr0_*`` and ``i_llr1_*`` with 4Z lanes
 (TDATA 20Z bits, TKEEP 5Z/2 bits, TUSER 5 bits).
 
+``btn_fh`` has the ports of ``btn_trx`` with two wider fields: ``i_llr_tuser``
+is 10 bits (see LLR ingress) and ``o_out_tuser`` 32 bits (see Egress).
+
 LLR ingress
 -----------
 
@@ -196,7 +201,16 @@ beats in transmitted order (see Rate matching), so a frame of N LLRs on a port
 of L lanes takes B = ceil(N / L) beats. TKEEP is all ones on every beat but the
 last, and the last beat keeps its first ceil(5R / 8) bytes, where R = N - (B - 1)L.
 TUSER is read on the first beat only: bit 4 is the stream and bits 3 to 0 the
-MCS entry.
+MCS entry. In ``btn_fh`` TUSER has two more fields, read on the first beat too:
+
+=======  ===========  ========================================================
+Bits     Field        Meaning
+=======  ===========  ========================================================
+3:0      entry        MCS entry
+4        stream       Must be 0
+8:5      process      HARQ process (0 to 15)
+9        retx         1 for a retransmission, 0 for new data
+=======  ===========  ========================================================
 
 Header lookup
 ~~~~~~~~~~~~~
@@ -280,7 +294,16 @@ Bits       Field         Meaning
 21         parity_ok     The last iteration was clean
 22         gov_cut       Stopped by the iteration limit below max_iter
 23         len_err       Length error or abort at the ingress
+27:24      process       HARQ process from the ingress TUSER (``btn_fh``)
+28         combined      Decoded from combined LLRs (``btn_fh``)
+29         miss          A retransmission that could not be combined
+                         (``btn_fh``)
+31:30      tx_count      Transmissions combined so far, 1 to 3, saturating
+                         at 3 (``btn_fh``)
 =========  ============  =====================================================
+
+The ``btn_fh`` fields exist only in that build, where the egress TUSER is 32
+bits wide.
 
 Frames of a stream leave in the order of their header acceptance. In RX2 the
 egress alternates between the streams at frame boundaries when both have a
@@ -289,6 +312,102 @@ frame ready. The order between streams is otherwise free.
 Latency is counted from the cycle the last LLR of a frame is accepted to the
 cycle its last egress beat is accepted. At rate 9/10, eight iterations and full
 load with the egress always ready it is at most 400 cycles.
+
+HARQ combining (btn_fh)
+-----------------------
+
+``btn_fh`` keeps 16 HARQ processes for the receive stream (stream 0). Each
+process holds one codeword of 40Z LLRs at 5 bits and a small state: a valid
+flag, the bank, code and shortening S of the frame it was stored from, and a
+transmission count. The stored LLRs are in the codeword domain, after
+saturation and insertion (+15 for shortened positions, 0 for punctured ones
+and for LLRs missing from a length-error frame), so they are exactly what the
+decoder took.
+
+Decision
+~~~~~~~~
+
+Every frame with a good header is decided in its header acceptance cycle,
+against the process named by its TUSER and the MCS entry looked up in that
+cycle. The frame matches when the process is valid and was stored from a
+frame of the same bank, code and S.
+
+=================  ==========  ===========================  ==========================
+Frame              Decision    Decoded and stored           State after
+=================  ==========  ===========================  ==========================
+retx 0             fresh       the frame's LLRs             valid, bank, code and S of
+                                                            the frame, count 1
+retx 1, match      combined    sat(stored + new), each LLR  count + 1, saturating at 3
+                               to -15..+15
+retx 1, no match   miss        the frame's LLRs             as for retx 0
+=================  ==========  ===========================  ==========================
+
+The egress status of the frame reports the decision: combined = 1 for a
+combined frame, miss = 1 for a miss, and tx_count is the count after the
+decision (1 for fresh and missed frames). A miss also sets
+IRQ_STATUS.HARQ_MISS at the end of its header acceptance cycle.
+
+Puncturing is not part of the identity. A punctured first transmission, whose
+first 2Z positions are stored as 0, combines with an unpunctured
+retransmission of the same bank, code and S, which gives incremental
+redundancy over those columns. Decoding success does not release a process:
+its LLRs stay until the next new-data frame of the process, a flush, a bank
+open, an error or reset. A frame with a bad header is dropped before any of
+this and changes no process.
+
+Every frame of stream 0 is stored, including a combined one (the sum is
+stored) and one with a length error. A frame is decoded with exactly the
+LLRs stored for it, and a retransmission that arrives while an earlier frame
+of the same process is still being written combines with that frame's LLRs.
+
+Invalidation
+~~~~~~~~~~~~
+
+The following clear the valid flag of a process. They change no frame that
+has already been decided, and such a frame is still stored:
+
+- A length error (early TLAST, late TLAST or a wrong TKEEP) or an abort of a
+  frame with a good header clears its own process at the end of the cycle in
+  which the ingress finds it: the cycle that accepts the beat that shows the
+  error, or the cycle of the ING_ABORT write. This is always before the next
+  first beat of the port can be accepted, so a retransmission that follows at
+  once misses. The frame is still decoded and delivered with len_err set.
+- A HARQ_FLUSH write clears every process whose bit is 1, at the end of its
+  access cycle (HARQ_FLUSH has no wait states).
+- A CT_WSEL write that opens bank b clears every process stored with bank b,
+  at the end of its completion cycle (the cycle with PREADY high), because the
+  bank's codes may then be rewritten. A refused CT_WSEL write and a write of 2
+  clear nothing.
+- Reset clears every process. The stored LLRs are undefined after reset and
+  are never read for a process that is not valid.
+
+HARQ_VALID reads the valid flags.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+- A header acceptance in the cycle of a flush or a bank open is decided with
+  the state before the flush or bank open, which is then applied. A frame
+  accepted in any later cycle sees the cleared flag. So a retransmission
+  accepted in the access cycle of a HARQ_FLUSH of its process combines, and
+  the next retransmission of the process misses.
+- A bank open matches against the state after the decision of the same cycle.
+  A new-data frame accepted in the completion cycle of a CT_WSEL that opens
+  bank b, whose entry names the other bank, keeps its process valid. (A
+  frame whose entry names bank b cannot be accepted in that cycle, because
+  CT_WSEL fails on an active bank.)
+- A length error shown on the first beat itself (a first beat with TLAST):
+  the frame is decided and its process is then cleared.
+- A commit changes the active map, so a retransmission whose entry now names
+  another bank, code or S misses. The process keeps the identity of its last
+  stored frame.
+
+Latency and rate
+~~~~~~~~~~~~~~~~
+
+Combining adds three cycles between the ingress and the LLR buffer. It takes a
+word a cycle with no gap between frames, so the ingress rates and the TREADY
+rules of LLR ingress hold unchanged.
 
 Encoder (TRX)
 -------------
@@ -437,6 +556,21 @@ Index    Counter          Counts
 5 to 12  ITER_1..ITER_8   Delivered frames that ran 1 to 8 iterations
 =======  ===============  ==================================================
 
+``btn_fh`` has three more counters for each entry of stream 0, counted at
+delivery like the others:
+
+=======  ===============  ==================================================
+Index    Counter          Counts
+=======  ===============  ==================================================
+13       COMBINED         Delivered frames with combined set
+14       COMBINED_FAIL    Delivered frames with combined set and parity_ok
+                          clear
+15       MISS             Delivered frames with miss set
+=======  ===============  ==================================================
+
+A missed frame is counted at its delivery, not at its decision, so every
+counter of a frame falls in the same interval.
+
 A delivered frame is counted, with the stream, entry and status on its TUSER,
 in the cycle its last egress beat is accepted. An encoded frame of the TRX
 transmit stream counts in FRAMES in the cycle its last coded beat is accepted,
@@ -462,7 +596,9 @@ cycles after the access cycle of the STAT_SNAP write.
 
 The windowed mean iteration count is kept for each stream that has an egress
 (stream 0 in TRX, both streams in RX2). Every delivered frame of the stream
-adds its iterations to a sum, and after N = 2^WIN_CFG.LOG2N frames WIN_MEAN
+adds its iterations to a sum (in ``btn_fh`` every such frame with combined
+clear, because combined frames converge faster than the channel alone
+allows, and a combined frame neither adds to the sum nor counts towards N), and after N = 2^WIN_CFG.LOG2N frames WIN_MEAN
 takes MEAN = floor(256 x sum / N) (iterations with eight fraction bits), its
 WINDOWS count increments, IRQ_STATUS.WIN of the stream is set, and the sum
 and frame count restart from 0. A write to WIN_CFG restarts both windows
@@ -517,6 +653,8 @@ Address    Register        Access  Function
 0x006C     WIN_MEAN0       RO      Windowed mean iterations, stream 0
 0x0070     WIN_MEAN1       RO      Same, stream 1
 0x0074     VERSION         RO      Release of the block
+0x0080     HARQ_FLUSH      WO      Invalidate HARQ processes (``btn_fh``)
+0x0084     HARQ_VALID      RO      Valid HARQ processes (``btn_fh``)
 0x0200     CODE[n]         RW      Code n of the open bank
 0x0400     MCS_SHADOW      RW      Shadow MCS maps
 0x0500     MCS_ACTIVE      RO      Active MCS maps
@@ -537,7 +675,7 @@ MCS_ACTIVE      stream s   64      2
 MCS_ACTIVE      entry e    4       16
 STAT            stream s   1024    2
 STAT            entry e    64      16
-STAT            counter k  4       13
+STAT            counter k  4       13 (16 for stream 0 in ``btn_fh``)
 CT_DATA         code n     4096    NUM_CODES
 CT_DATA         row r      256     10
 CT_DATA         column c   4       40
@@ -554,7 +692,8 @@ register or frame format of this release raises MAJOR.
 Register        Bits     Field       Reset  Meaning
 ==============  =======  ==========  =====  =================================
 ID              7:0      MAGIC       0xB7   Identification
-ID              11:8     BUILD       build  0 for TRX, 1 for RX2
+ID              11:8     BUILD       build  0 for TRX, 1 for RX2, 2 for
+                                            ``btn_fh``
 ID              19:12    Z           Z      Lifting size
 ID              27:20    CORES       cores  NUM_CORES
 ID              31:28    SLOTS       slots  SLOTS
@@ -578,8 +717,11 @@ IRQ_STATUS      3:2      LEN_ERR     0      Length error per stream
 IRQ_STATUS      5:4      COMMIT      0      Commit landed per stream
 IRQ_STATUS      7:6      WIN         0      Mean window completed per
                                             stream
-IRQ_ENABLE      7:0      ENABLE      0      Enable per cause, bits as in
-                                            IRQ_STATUS
+IRQ_STATUS      8        HARQ_MISS   0      A retransmission missed
+                                            (``btn_fh``)
+IRQ_ENABLE      8:0      ENABLE      0      Enable per cause, bits as in
+                                            IRQ_STATUS (bit 8 in
+                                            ``btn_fh`` only)
 HDR_DROP0/1     31:0     COUNT       0      Wraps at 2^32
 LEN_ERR0/1      31:0     COUNT       0      Wraps at 2^32
 CORE_PARK       N-1:0    PARK        0      Stops new dispatches to the
@@ -627,6 +769,9 @@ WIN_MEAN0/1     31:16    WINDOWS     0      Windows completed, wraps at
                                             2^16
 STAT            31:0     COUNT       0      Count of the last completed
                                             interval
+HARQ_FLUSH      15:0     PROCESS     0      Write 1 to invalidate process
+                                            p (bit p), reads 0
+HARQ_VALID      15:0     VALID       0      Valid flag of process p (bit p)
 CODE[n] +0      3:0      ROWS        0      Row count M (4 to 10)
 CODE[n] +0      5:4      OFFSET      0      Min-sum offset
 CODE[n] +0      31       VALID       0      Read only, a write ignores it
@@ -643,7 +788,9 @@ CT_DATA         6:0      SHIFT       --     Shift, or 0x7F for no block
 ==============  =======  ==========  =====  =================================
 
 MCS_* stands for both MCS_SHADOW and MCS_ACTIVE, and a register name ending
-in 0/1 for the registers of both streams. CT_DATA has no reset value, because
+in 0/1 for the registers of both streams. HARQ_FLUSH, HARQ_VALID, IRQ bit 8
+and STAT counters 13 to 15 exist in ``btn_fh`` only. In ``btn_trx`` and
+``btn_rx2`` their addresses are not in the map and IRQ bit 8 is reserved. CT_DATA has no reset value, because
 the code-table RAM is not reset.
 
 The interrupt output is high while any bit of IRQ_STATUS and IRQ_ENABLE is
@@ -771,4 +918,6 @@ way when reset is asserted is dropped and has no effect. Reset may last a
 single cycle. Reset restores the reset values of every
 register, including the governor, dispatch and window settings, and ends the
 current statistics interval without a snapshot (every count reads 0). Code-table RAM contents are
-undefined after reset and are never read before they are written.
+undefined after reset and are never read before they are written. In
+``btn_fh`` reset clears every HARQ process (see HARQ combining), and the
+first frame of a process after reset is decided against the cleared state.

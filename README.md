@@ -1,4 +1,4 @@
-# Batanes-LDPC 1.0
+# Batanes-LDPC
 
 Batanes-LDPC is a run-time-programmable quasi-cyclic LDPC codec for a D-band
 backhaul modem, in SystemVerilog. Codewords have 40 block columns of lifting
@@ -21,9 +21,12 @@ switches between them with commits at frame boundaries.
                            information AXIS (TRX)
 ```
 
-Two builds are shipped as their own top modules: `btn_trx` (one 8Z-lane LLR
-port, egress and the encoder ports) and `btn_rx2` (two 4Z-lane LLR ports
-sharing the cores, and egress). The ports, registers, frame formats and
+Release 1.0 ships two builds as their own top modules: `btn_trx` (one 8Z-lane
+LLR port, egress and the encoder ports) and `btn_rx2` (two 4Z-lane LLR ports
+sharing the cores, and egress). A third top, `btn_fh`, is the TRX build with
+HARQ soft combining on the receive stream for a fronthaul variant. It is
+built and tested at Z = 16 but is not part of the release (see Known
+issues), and VERSION reads 1.0 in all three. The ports, registers, frame formats and
 decoding rules are in [doc/interface.rst](doc/interface.rst), and the internal
 buses and pipelines in [doc/architecture.rst](doc/architecture.rst).
 
@@ -61,6 +64,18 @@ buses and pipelines in [doc/architecture.rst](doc/architecture.rst).
   interrupt causes and error counters. The read-only VERSION register at
   0x0074 reads major 1, minor 0, so firmware can tell this release from later
   ones. The C header is [sw/btn_regs.h](sw/btn_regs.h).
+- In `btn_fh`, HARQ soft combining over 16 processes of the receive stream
+  (`btn_harq`). TUSER of the first LLR beat names the process and whether
+  the frame is a retransmission. A retransmission of a valid process with
+  the same bank, code and shortening is combined as sat(stored + new) in the
+  codeword domain, so a punctured first transmission and an unpunctured
+  retransmission give incremental redundancy. The decision is made at header
+  acceptance and travels with the frame to the egress TUSER (process,
+  combined, miss, transmission count). Length errors, aborts, HARQ_FLUSH and
+  bank opens invalidate processes, HARQ_VALID shows them, a miss raises
+  IRQ_STATUS.HARQ_MISS, and the statistics count combined, failed combined
+  and missed frames per MCS entry and keep combined frames out of the
+  windowed mean.
 - RAM wrappers that tile every array over 4,096 bits from the ASAP7
   `fakeram7` and `fakeregfile` macros, with simulation models in `rtl/macros`.
 
@@ -68,16 +83,17 @@ buses and pipelines in [doc/architecture.rst](doc/architecture.rst).
 
 ```
 make ci          # lint, test, elab, formal, mutants and coverage: the CI command
-make lint        # Verilator -Wall and slang on both builds at Z = 64, 16 and 4
-make test        # model, core, encoder, statistics and dispatcher unit tests, top-level tests
+make lint        # Verilator -Wall and slang on the three tops at Z = 64, 16 and 4
+make test        # model, core, encoder, statistics, dispatcher and HARQ unit tests, top-level tests
 make elab        # Yosys: no latch, loop, undriven or multiply driven net
 make formal      # SymbiYosys proofs (Z = 4, statistics at the product size)
 make mutants     # the planted faults of dv/mutants/table.csv marked for CI
 make coverage    # line and branch coverage of the RTL and the cover points
-make model       # accuracy of the fixed-point model (outside CI)
+make model       # accuracy of the fixed-point model and the Chase combining gain (outside CI)
 make toptb-long  # long throughput runs (outside CI)
 make toptb-gov   # the governor target at Z = 64 (outside CI)
 make toptb-reconfig  # commits and parking under full load, Z = 64, both builds (outside CI)
+make toptb-fh-trx    # every TRX top-level list on btn_fh with HARQ traffic off (outside CI)
 make synth       # core and top timing at Z = 64 (outside CI)
 make synth-units # the units of both tops at Z = 64 (outside CI)
 make pnr         # layout unit by unit on ASAP7 (outside CI)
