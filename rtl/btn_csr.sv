@@ -241,7 +241,7 @@ module btn_csr
     if (sel_rsv_rob) reserved_err = |(i_pwdata & ~RSV_ROB_WRITABLE);
     if (sel_snap) reserved_err = |(i_pwdata & ~SNAP_WRITABLE);
     if (sel_win_cfg) reserved_err = |(i_pwdata & ~WIN_CFG_WRITABLE);
-    if (sel_flush) reserved_err = |(i_pwdata & ~FLUSH_WRITABLE);
+    reserved_err = reserved_err || (sel_flush && |(i_pwdata & ~FLUSH_WRITABLE));
   end
 
   // Field ranges of the policy and window registers
@@ -383,7 +383,7 @@ module btn_csr
         value[WIN_MEAN_WINDOWS_LSB+:WIN_COUNT_W] = i_win_count[addr[WIN_MEAN_STREAM_BIT]];
       end
       default: begin
-        value[HARQ_PROCS-1:0] = (addr == REG_HARQ_VALID) ? harq_valid : '0;
+        value[HARQ_PROCS-1:0] = harq_valid & {HARQ_PROCS{addr == REG_HARQ_VALID}};
         if ((addr & MCS_WINDOW_MASK) == REG_MCS_SHADOW_BASE) begin
           value = 32'(shadow_r[addr[MCS_STREAM_BIT]][addr[MCS_ENTRY_LSB+:ENTRY_W]]);
         end
