@@ -2082,22 +2082,14 @@ module btn_top_tb;
     return (p == NUM_PORTS) ? (enc_valid && !enc_ready) : (in_valid[p] && !in_ready[p]);
   endfunction
 
-  // A write whose access cycle falls offset cycles from the cycle in which the gated first
-  // beat of input p is offered. With waits below 0 the wait states are measured on a write of
-  // 0 to the same address first (COMMIT), and the write is started that much earlier.
-  task automatic apb_gated(int p, int offset, logic [15:0] addr, logic [31:0] data, int waits,
-                           longint limit);
-    logic   [31:0] rdata;
-    logic          err;
-    longint        begun;
-    longint        target;
-    int            high = 0;
-    bit            ok;
-    if (waits < 0) begin
-      begun = cycle;
-      apb_transfer(1'b1, addr, 32'h0, 4'hF, rdata, err);
-      waits = int'(cycle - begun) - 2;
-    end
+  // Waits for the gated first beat of input p with TREADY settled, offers it at target and
+  // returns in the cycle in which a write with that many wait states must start, so that its
+  // access cycle falls offset cycles from target.
+  task automatic gate_write_start(int p, int offset, int waits, longint limit,
+                                  output longint target, output bit ok);
+    longint begun;
+    int     high = 0;
+    target = -1;
     gate_reached(p, limit, ok);
     if (!ok) return;
     begun = cycle;
@@ -2107,12 +2099,32 @@ module btn_top_tb;
     end
     if (high < 8) begin
       fail($sformatf("%s TREADY never stayed high before the gated beat", port_name(p)));
+      ok = 1'b0;
       return;
     end
     target = cycle + 4 + waits + (offset < 0 ? -offset : 0);
     gate_accept[p] = -1;
     gate_go[p] = target - 1;
     while (cycle < target + offset - 2 - waits) @(negedge clk);
+  endtask
+
+  // A write whose access cycle falls offset cycles from the cycle in which the gated first
+  // beat of input p is offered. With waits below 0 the wait states are measured on a write of
+  // 0 to the same address first (COMMIT), and the write is started that much earlier.
+  task automatic apb_gated(int p, int offset, logic [15:0] addr, logic [31:0] data, int waits,
+                           longint limit);
+    logic   [31:0] rdata;
+    logic          err;
+    longint        begun;
+    longint        target;
+    bit            ok;
+    if (waits < 0) begin
+      begun = cycle;
+      apb_transfer(1'b1, addr, 32'h0, 4'hF, rdata, err);
+      waits = int'(cycle - begun) - 2;
+    end
+    gate_write_start(p, offset, waits, limit, target, ok);
+    if (!ok) return;
     apb_transfer(1'b1, addr, data, 4'hF, rdata, err);
     $display("FIGURE write_%h_meets_%s_offset_%0d waits %0d", addr, port_name(p), offset, waits);
     if (err) fail($sformatf("write %h got PSLVERR", addr));
@@ -2136,7 +2148,6 @@ module btn_top_tb;
     longint        target;
     longint        ready_at;
     longint        measured;
-    int            high = 0;
     bit            ok;
     if (waits < 0) begin
       if (!apb_waits_at.exists(addr)) begin
@@ -2145,23 +2156,10 @@ module btn_top_tb;
       end
       waits = apb_waits_at[addr];
     end
-    gate_reached(p, limit, ok);
-    if (!ok) return;
-    begun = cycle;
-    while (high < 8 && cycle - begun < limit) begin
-      high = port_ready(p) ? high + 1 : 0;
-      @(negedge clk);
-    end
-    if (high < 8) begin
-      fail($sformatf("%s TREADY never stayed high before the gated beat", port_name(p)));
-      return;
-    end
 
     // Beat and write
-    target = cycle + 4 + waits + (offset < 0 ? -offset : 0);
-    gate_accept[p] = -1;
-    gate_go[p] = target - 1;
-    while (cycle < target + offset - 2 - waits) @(negedge clk);
+    gate_write_start(p, offset, waits, limit, target, ok);
+    if (!ok) return;
     apb_transfer(1'b1, addr, data, 4'hF, rdata, err);
     ready_at = cycle;
     begun = cycle;
