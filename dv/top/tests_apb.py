@@ -1,10 +1,10 @@
 from gen_top import (COMMIT, COMMIT_STS, CT_WSEL, CTRL, DISP_WEIGHT, GOV_LIM, GOV_STS, GOV_THR,
-                     HDR_DROP, ID, ING_ABORT, IRQ_ENABLE, IRQ_STATUS, LEN_ERR, MCS_ACTIVE,
-                     MCS_SHADOW, NO_BLOCK, RSV_CORE, RSV_LBUF, RSV_ROB, STAT_SNAP, VERSION,
-                     VERSION_VALUE, WIN_CFG, WIN_MEAN, code_addr, codes, ct_addr, mcs_word,
-                     stat_addr, stats)
+                     HARQ_FLUSH, HARQ_VALID, HDR_DROP, ID, ING_ABORT, IRQ_ENABLE, IRQ_STATUS,
+                     LEN_ERR, MCS_ACTIVE, MCS_SHADOW, NO_BLOCK, RSV_CORE, RSV_LBUF, RSV_ROB,
+                     STAT_SNAP, VERSION, VERSION_VALUE, WIN_CFG, WIN_MEAN, code_addr, codes,
+                     ct_addr, mcs_word, stat_addr, stats)
 from tests_codec import (SLOTS, codec_setup, commit_both, disable_governor, drain, finish,
-                         model_statistics, rw_registers, stat_begin)
+                         irq_bits, model_statistics, rw_registers, stat_begin, stat_counters)
 from top_tests import CORE_PARK, LBUF_OCC, id_value, load_rates, streams
 
 ROB_DEPTH = 72
@@ -18,7 +18,7 @@ def field_limits(tb):
     rsv_core = tb.cores * SLOTS // 2
     return {
         CTRL: [(0, 1, 0, 1)],
-        IRQ_ENABLE: [(0, 8, 0, 255)],
+        IRQ_ENABLE: [(0, irq_bits(tb), 0, (1 << irq_bits(tb)) - 1)],
         CORE_PARK: [(0, tb.cores, 0, (1 << tb.cores) - 1)],
         GOV_THR[0]: [(8 * i, 5, 0, 16) for i in range(4)],
         GOV_THR[1]: [(8 * i, 5, 0, 16) for i in range(4)],
@@ -68,6 +68,10 @@ def random_word(tb, fields):
 
 def unmapped(tb):
     """Addresses outside the map that need no bank open, and holes inside the arrays."""
+    if tb.fh:
+        return [0x007C, 0x0078, 0x0088, 0x00FC, 0x0100, 0x01FC, 0x0480, 0x04FC, 0x0580, 0x05FC,
+                0x0600, 0x0FFC, stat_addr(1, 0, 13), stat_addr(1, 7, 14), stat_addr(1, 15, 15),
+                0x1800, 0x2000, 0x7FFC]
     return [0x007C, 0x0078, 0x00FC, 0x0100, 0x01FC, 0x0480, 0x04FC, 0x0580, 0x05FC, 0x0600,
             0x0FFC, stat_addr(0, 0, 13), stat_addr(0, 7, 14), stat_addr(1, 15, 15), 0x1800,
             0x2000, 0x7FFC]
@@ -97,7 +101,7 @@ def t_apb_strobe(tb):
     tb.read(IRQ_STATUS, 0x30, 0x30)
     for strb in range(15):
         tb.cmd(f"WS {IRQ_STATUS:x} ff {strb:x} 1")
-    tb.write(IRQ_STATUS, 0x1FF, err=1)
+    tb.write(IRQ_STATUS, (2 << irq_bits(tb)) - 1, err=1)
     tb.write(IRQ_STATUS, 1 << 31 | 0x30, err=1)
     tb.read(IRQ_STATUS, 0x30, 0x30)
     tb.write(IRQ_ENABLE, 0x30)
@@ -173,6 +177,19 @@ def t_apb_strobe(tb):
     tb.read(LEN_ERR[0], 0)
     tb.read(LEN_ERR[1], 0)
 
+    # Process 0 holds the frame above, so a refused flush shows as a valid flag kept
+    if tb.fh:
+        tb.note("HARQ flush refused")
+        tb.read_harq_valid()
+        for strb in range(15):
+            tb.cmd(f"WS {HARQ_FLUSH:x} ffff {strb:x} 1")
+        tb.write(HARQ_FLUSH, 1 << 16 | 1, err=1)
+        tb.write(HARQ_FLUSH, 1 << 31 | 0xFFFF, err=1)
+        tb.read_harq_valid()
+        tb.cmd(f"WS {HARQ_VALID:x} 0 f 1")
+        tb.harq_flush(0xFFFF)
+        tb.read_harq_valid()
+
     tb.note("snapshot refused")
     tb.cmd(f"WS {STAT_SNAP:x} 1 1 1")
     tb.cmd(f"WS {STAT_SNAP:x} 1 7 1")
@@ -206,6 +223,8 @@ def t_apb_address(tb):
     regs = [ID, CTRL, CT_WSEL, COMMIT, COMMIT_STS, ING_ABORT, IRQ_STATUS, IRQ_ENABLE, GOV_THR[0],
             GOV_STS, WIN_CFG, WIN_MEAN[0], VERSION, STAT_SNAP, MCS_SHADOW, MCS_ACTIVE + 0x7C,
             stat_addr(0, 0, 0), stat_addr(1, 15, 12)]
+    if tb.fh:
+        regs += [HARQ_FLUSH, HARQ_VALID, stat_addr(0, 15, 15)]
 
     def unchanged():
         tb.read(CTRL, 1)
@@ -237,6 +256,16 @@ def t_apb_address(tb):
     tb.cmd(f"WS {VERSION:x} {VERSION_VALUE:x} 3 1")
     tb.read(VERSION, VERSION_VALUE)
     unchanged()
+
+    if tb.fh:
+        tb.note("HARQ_VALID is read-only and HARQ_FLUSH reads 0")
+        for data in (0, 1, 0xFFFF, 0xFFFFFFFF):
+            tb.write(HARQ_VALID, data, err=1)
+        tb.read(HARQ_VALID, 0)
+        tb.read(HARQ_FLUSH, 0)
+        tb.write(stat_addr(0, 15, 15), 0, err=1)
+        tb.read(stat_addr(0, 15, 15), 0)
+        unchanged()
 
     tb.note("a loaded code reads 0 with PSLVERR while no bank is open")
     tb.read(code_addr(0), 0, 0xFFFFFFFF, err=1)
@@ -328,7 +357,7 @@ def t_apb_random(tb, count=1500):
             else:
                 tb.write(addr, int(rng.integers(0, 1 << 32)), err=1)
         else:
-            choice = int(rng.integers(0, 5))
+            choice = int(rng.integers(0, 7 if tb.fh else 5))
             if choice == 0:
                 tb.read(ID, id_value(tb))
             elif choice == 1:
@@ -336,10 +365,21 @@ def t_apb_random(tb, count=1500):
             elif choice == 2:
                 tb.read(COMMIT_STS, 1 << 4 + wsel if wsel < 2 else 0, 0x3333)
             elif choice == 3:
-                tb.read(stat_addr(int(rng.integers(0, 2)), int(rng.integers(0, 16)),
-                                  int(rng.integers(0, 13))), 0)
-            else:
+                s = int(rng.integers(0, 2))
+                e = int(rng.integers(0, 16))
+                tb.read(stat_addr(s, e, int(rng.integers(0, stat_counters(tb, s)))), 0)
+            elif choice == 4:
                 tb.read(IRQ_STATUS, 0)
+            elif choice == 5:
+                mask = int(rng.integers(0, 1 << 16))
+                if rng.random() < 0.1:
+                    mask |= 1 << int(rng.integers(16, 32))
+                tb.harq_flush(mask, err=int(mask >> 16 != 0))
+            elif rng.random() < 0.5:
+                tb.read(HARQ_FLUSH, 0)
+                tb.read_harq_valid()
+            else:
+                tb.write(HARQ_VALID, int(rng.integers(0, 1 << 32)), err=1)
         gap = int(rng.integers(0, 3)) if rng.random() < 0.3 else 0
         if gap:
             tb.idle(gap)
@@ -364,12 +404,18 @@ def t_apb_reserved(tb):
         tb.write(addr, reset)
     tb.note("single bits of the write-only and W1C registers")
     for addr, allowed in ((CT_WSEL, (0, 1)), (COMMIT, (0, 1)), (ING_ABORT, (0, 1)),
-                          (IRQ_STATUS, range(8)), (STAT_SNAP, (0,))):
+                          (IRQ_STATUS, range(irq_bits(tb))), (STAT_SNAP, (0,))):
         for bit in range(32):
             tb.write(addr, 1 << bit, err=int(bit not in allowed))
         if addr == CT_WSEL:
             tb.write(CT_WSEL, 2)
     tb.poll(COMMIT_STS, 0, 3)
+    if tb.fh:
+        tb.note("single bits of HARQ_FLUSH and HARQ_VALID")
+        for bit in range(32):
+            tb.harq_flush(1 << bit, err=int(bit >= 16))
+            tb.write(HARQ_VALID, 1 << bit, err=1)
+        tb.read_harq_valid()
     tb.note("single bits of a shadow entry")
     base = mcs_word(0, 0, 0, False, 1)
     for bit in range(32):

@@ -4,9 +4,10 @@ from pathlib import Path
 import numpy as np
 
 from gen_top import (COMMIT, COMMIT_STS, CT_WSEL, CTRL, DISP_WEIGHT, GOV_LIM, GOV_LIM_RESET,
-                     GOV_STS, GOV_THR, GOV_THR_RESET, HDR_DROP, ID, ING_ABORT, IRQ_ENABLE,
-                     IRQ_STATUS, LEN_ERR, MCS_ACTIVE, MCS_SHADOW, RSV_CORE, RSV_LBUF, RSV_ROB,
-                     STAT_SNAP, VERSION, VERSION_VALUE, WIN_CFG, WIN_MEAN, codes, stat_addr, stats)
+                     GOV_STS, GOV_THR, GOV_THR_RESET, HARQ_FLUSH, HARQ_VALID, HDR_DROP, ID,
+                     ING_ABORT, IRQ_ENABLE, IRQ_STATUS, LEN_ERR, MCS_ACTIVE, MCS_SHADOW, RSV_CORE,
+                     RSV_LBUF, RSV_ROB, STAT_SNAP, VERSION, VERSION_VALUE, WIN_CFG, WIN_MEAN,
+                     codes, stat_addr, stats)
 from top_tests import (CORE_PARK, CORE_STS, LBUF_OCC, ROB_OCC, all_cores, commit_all, id_value,
                        load_rates, rate_entries, streams, traffic)
 
@@ -1103,6 +1104,15 @@ def t_stat_snap_edge(tb):
 
 # REGISTER TESTS
 
+def irq_bits(tb):
+    return 9 if tb.fh else 8
+
+
+def stat_counters(tb, stream):
+    """Counters mapped for the stream, 16 for stream 0 of btn_fh and 13 otherwise."""
+    return stats.FH_COUNTERS if tb.fh and stream == stats.HARQ_STREAM else stats.COUNTERS
+
+
 def rw_registers(tb):
     """Address, reset value, a legal random value and illegal values of every RW register."""
     cores = tb.cores
@@ -1117,7 +1127,7 @@ def rw_registers(tb):
                for _ in range(2)]
     table = [
         (CTRL, 0, 1, [2, 1 << 31]),
-        (IRQ_ENABLE, 0, int(rng.integers(1, 256)), [0x100, 1 << 31]),
+        (IRQ_ENABLE, 0, int(rng.integers(1, 1 << irq_bits(tb))), [1 << irq_bits(tb), 1 << 31]),
         (CORE_PARK, 0, int(rng.integers(1, 1 << cores)), [1 << cores] if cores < 32 else []),
         (GOV_THR[0], GOV_THR_RESET, gov_thr[0], [17, 17 << 24, 1 << 5, 1 << 31]),
         (GOV_THR[1], GOV_THR_RESET, gov_thr[1], [31 << 8, 1 << 7]),
@@ -1143,17 +1153,21 @@ RO_REGISTERS = [(COMMIT_STS, 0), (HDR_DROP[0], 0), (HDR_DROP[1], 0), (LEN_ERR[0]
 def t_regs_all(tb):
     """Reset value and access type of every register, and an access right after reset."""
     table = rw_registers(tb)
+    read_only = RO_REGISTERS + ([(HARQ_VALID, 0)] if tb.fh else [])
+    write_only = [CT_WSEL, COMMIT, ING_ABORT, IRQ_STATUS, STAT_SNAP]
+    if tb.fh:
+        write_only.append(HARQ_FLUSH)
     tb.note("reset values")
     tb.read(ID, id_value(tb))
     for addr, reset, _, _ in table:
         tb.read(addr, reset)
-    for addr, reset in RO_REGISTERS:
+    for addr, reset in read_only:
         tb.read(addr, reset)
-    for addr in (CT_WSEL, COMMIT, ING_ABORT, IRQ_STATUS, STAT_SNAP):
+    for addr in write_only:
         tb.read(addr, 2 if addr == CT_WSEL else 0)
     for s in range(2):
         for e in range(16):
-            for k in range(stats.COUNTERS):
+            for k in range(stat_counters(tb, s)):
                 tb.read(stat_addr(s, e, k), 0)
 
     tb.note("read and write")
@@ -1167,7 +1181,7 @@ def t_regs_all(tb):
         tb.read(addr, value)
 
     tb.note("read-only, write-only and unmapped")
-    for addr, reset in RO_REGISTERS + [(ID, id_value(tb))]:
+    for addr, reset in read_only + [(ID, id_value(tb))]:
         tb.write(addr, reset ^ 1, err=1)
     tb.read(ID, id_value(tb))
     for data in (VERSION_VALUE, 0xFFFFFFFF):
@@ -1179,11 +1193,26 @@ def t_regs_all(tb):
     tb.write(STAT_SNAP, 1)
     tb.read(STAT_SNAP, 0)
     tb.write(stat_addr(0, 0, 0), 1, err=1)
-    for addr in (stat_addr(0, 0, 13), stat_addr(0, 3, 15), stat_addr(1, 15, 13), 0x1800, 0x007C,
-                 0x00FC, 0x1002):
+    holes = [stat_addr(0, 0, 13), stat_addr(0, 3, 15), stat_addr(1, 15, 13), 0x1800, 0x007C,
+             0x00FC, 0x1002]
+    if tb.fh:
+        holes = [stat_addr(1, 0, 13), stat_addr(1, 3, 15)] + holes[2:] + [0x0088]
+    for addr in holes:
         tb.read(addr, 0, 0, err=1)
         tb.write(addr, 0, err=1)
     tb.read(stat_addr(1, 15, 12), 0)
+
+    # HARQ registers
+    if tb.fh:
+        for addr in (stat_addr(0, 0, 13), stat_addr(0, 3, 15)):
+            tb.write(addr, 1, err=1)
+            tb.read(addr, 0)
+        tb.write(HARQ_VALID, 0xFFFF, err=1)
+        tb.write(HARQ_FLUSH, 1 << 16, err=1)
+        tb.write(HARQ_FLUSH, 1 << 31 | 1, err=1)
+        tb.harq_flush(0xFFFF)
+        tb.read(HARQ_FLUSH, 0)
+        tb.read_harq_valid()
 
     tb.note("an access in the first cycle after reset")
     tb.reset(3)
@@ -1206,6 +1235,9 @@ def t_regs_all(tb):
     tb.write(WIN_CFG, 3 | 9 << 8)
     reset_access(tb, False, WIN_CFG, 6 | 6 << 8)
     reset_access(tb, False, VERSION, VERSION_VALUE)
+    if tb.fh:
+        reset_access(tb, False, HARQ_VALID, 0)
+        reset_access(tb, True, HARQ_FLUSH, 0xFFFF)
     tb.write(GOV_THR[0], 0)
     reset_access(tb, True, STAT_SNAP, 1)
     tb.read(GOV_THR[0], GOV_THR_RESET)

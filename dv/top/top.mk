@@ -353,11 +353,9 @@ TOPTB_FH16_TESTS ?= $(filter-out $(TOPTB_FH16_FAIL),$(TOPTB_HARQ16_TESTS) $(TOPT
 # Every TRX list of trx_z16, in CI and outside, runs on fh_z16 with HARQ
 # traffic off (process 0, retx 0), so every frame is fresh and its egress TUSER
 # bits 31:24 read 0x40. toptb-fh-long runs the long ones alone. A test is left
-# out only where btn_fh differs from btn_trx by design, each with its reason:
-# - regs_all, apb_strobe, apb_reserved, apb_address, apb_random and
-#   apb_random_long expect PSLVERR for IRQ_STATUS and IRQ_ENABLE bit 8
-#   (HARQ_MISS) or for STAT counters 13 to 15 of stream 0, which btn_fh maps.
-TOPTB_FH_TRX_EXCLUDE := regs_all apb_strobe apb_reserved apb_address apb_random apb_random_long
+# out only where btn_fh differs from btn_trx by design, each with its reason
+# (none at present, because the register tests check the btn_fh map there).
+TOPTB_FH_TRX_EXCLUDE :=
 # Known failures, each with its reason:
 # - gov_overload: every frame is bit-exact, but btn_fh cuts more frames than
 #   btn_trx on the same stimulus (116 against 104 of 300), so the overload has
