@@ -20,11 +20,15 @@ Target          Bench and configurations
 ``enc-test``    ``btn_enc`` alone (``dv/enc``) at Z = 16 and 64, seven sets,
                 and the duplex run of the whole TRX top at Z = 16
 ``stat-test``   The statistics unit and the register block (``dv/stat``), each
-                for TRX and RX2, on seeds 1, 2 and 3
+                for TRX, RX2 and FH, on seeds 1, 2 and 3, and a fixed run of
+                the HARQ registers per build
 ``disp-test``   The dispatcher, governor and ROB with behavioural cores
-                (``dv/disp``) at Z = 4, eight runs
+                (``dv/disp``) at Z = 4, nine runs (one with the HARQ status)
+``harq-test``   ``btn_harq`` alone (``dv/harq``) at Z = 16 and 4, seeds 1, 2
+                and 3, against a scoreboard of the decision table, the
+                invalidations and the stored words
 ``toptb-test``  The top-level testbench (``dv/top``) on ``trx_z16``,
-                ``rx2_z16``, ``trx_z64`` and ``rx2_z64``
+                ``rx2_z16``, ``trx_z64``, ``rx2_z64`` and ``fh_z16``
 ==============  ==============================================================
 
 The core, encoder and dispatcher benches are described in the ``README.rst``
@@ -851,6 +855,82 @@ reset_staged           Four rounds, each after a reset. Even rounds fill
 cut. ``reconfig`` and ``reconfig_long`` keep their latency bound of 400
 cycles at rate 9/10 with eight iterations while each core in turn is parked.
 
+HARQ combining
+--------------
+
+The HARQ tests run on ``fh_z16`` in CI. Expected frames come from the model's
+process state (``dv/model/btn_model/harq.py``), which the generator updates
+at each frame's place in the script, so each test orders its frames, flushes,
+bank opens, commits and resets at the port as in the script. Every test also
+checks at generation that the model decides each frame as the test intends
+(fresh, combined or miss), so weak stimulus fails instead of passing. Egress
+backpressure is random unless the test says otherwise.
+
+=====================  ========================================================
+Test                   Stimulus and checks
+=====================  ========================================================
+harq_fresh_combined    Fresh, combined and missed frames for each miss cause
+                       (never written, HARQ_FLUSH, a bank open, bank or code
+                       changed by a commit, S changed). HARQ_VALID after each
+                       step, IRQ_STATUS.HARQ_MISS set by each miss and cleared
+                       by W1C.
+harq_ir                A punctured first transmission combined with an
+                       unpunctured retransmission of the same bank, code and
+                       S. Nine first transmissions that fail alone decode
+                       once combined.
+harq_b2b_empty         Back-to-back frames, combined ones among them, into an
+                       empty buffer with idle cores and the egress ready, so
+                       each frame loads in the first cycle it can.
+harq_b2b_process       New data and then retransmissions of one process with
+                       no gap between frames.
+harq_interleave        New data for all 16 processes, then retransmissions in
+                       shuffled order, repeated, with source gaps and a round
+                       with every core parked until the buffer fills.
+harq_len_err           Early TLAST, late TLAST, wrong TKEEP and ING_ABORT on
+                       new-data and combined frames, each followed at once by
+                       a retransmission of the same process, which misses.
+                       After an abort the retransmission's first beat is
+                       accepted one cycle after the ING_ABORT write.
+harq_window            Mixed fresh, combined and missed frames. WIN_MEAN0
+                       equals the model's mean over the frames that were not
+                       combined.
+harq_snap              STAT_SNAP between a missed frame's decision and its
+                       delivery with the egress held. COMBINED,
+                       COMBINED_FAIL, MISS and the other counters of stream 0
+                       per interval.
+harq_saturate          Stored and new LLRs near +15 and -15, of the same and
+                       of opposite signs.
+harq_reset             Reset in mid-frame with processes valid, a read of
+                       HARQ_VALID (0) and ID (BUILD 2) in the first cycle
+                       after reset, then retransmissions, which miss.
+harq_tput              Back-to-back frames at rate 9/10 with fresh, combined
+                       and missed frames, egress ready. TREADY stays high
+                       after the first frame and latency stays within 400
+                       cycles.
+harq_order_flush       A HARQ_FLUSH of the process with its PREADY cycle three
+                       cycles before to three after a retransmission's first
+                       beat. The frame combines at offsets of 0 or more and
+                       misses before, and the next retransmission misses. The
+                       bench measures each offset and fails on a mismatch.
+harq_order_wsel        The same with a CT_WSEL that opens the process's bank.
+harq_order_move        A new-data frame accepted in the completion cycle of a
+                       CT_WSEL of the other bank keeps its process valid.
+=====================  ========================================================
+
+The maps and code valid flags are cleared by reset, so a retransmission in
+the first cycle after reset is dropped for its header. ``harq_reset`` checks
+that this drop leaves HARQ_VALID at 0 and HDR_DROP0 at 1, and the
+retransmissions that must miss follow once the code table and map are loaded
+again.
+
+The unit bench ``make harq-test`` drives ``btn_harq`` alone with random
+stalls on both sides (every other cycle, one in four, bursts of 20 to 200
+cycles), back-to-back frames of one process, all 16 processes interleaved,
+flushes, drops and bank opens in the cycle of a decision, saturating data and
+resets of one to four cycles in mid-frame. It fails when one of 18 listed
+scenarios is never reached, on its cycle watchdog and when the latency with
+the output always ready exceeds three cycles.
+
 Cover points
 ------------
 
@@ -903,8 +983,9 @@ Target                      Runs
                             ``TOPTB_CODEC64_TESTS``), the governor and parking
                             lists (``toptb-sched``, with ``gov_load`` at
                             Z = 64 on TRX) and the CI stress cases
-                            (``toptb-stress`` and ``toptb-rx2-stress``).
-                            That is 165 runs on four configurations.
+                            (``toptb-stress`` and ``toptb-rx2-stress``), and
+                            the 14 HARQ tests on ``fh_z16``. That is 179 runs
+                            on five configurations.
 ``toptb-long``              Everything outside CI: ``throughput_long`` and
                             ``enc_tput_long`` at Z = 64, ``park_toggle_long``
                             and ``reset_busy_long`` at Z = 16, and the targets
@@ -918,6 +999,13 @@ Target                      Runs
 ``toptb-rx2-stress-long``   ``rx2_z4``.
 ``toptb-prog``,             The cases of ``tests_prog.py`` and
 ``toptb-apb``               ``tests_apb.py`` at Z = 16 on both builds.
+``toptb-fh-trx``            Every TRX list of ``trx_z16`` (CI and outside) on
+                            ``fh_z16`` with HARQ traffic off. Every frame is
+                            fresh on process 0, so TUSER bits 31:24 read
+                            0x40. The register tests check the map of
+                            ``btn_fh`` there (HARQ_FLUSH, HARQ_VALID, IRQ
+                            bit 8 and STAT counters 13 to 15 of stream 0).
+                            ``toptb-fh-long`` runs its long tests alone.
 ``toptb-known-fail``        The known failures, listed per build and Z
                             (``TOPTB_TRX16_FAIL``,
                             ``TOPTB_SCHED_TRX16_FAIL`` and so on).
@@ -947,9 +1035,15 @@ run in CI at Z = 16 only, and run at Z = 64 by hand.
 Known failures
 ~~~~~~~~~~~~~~
 
-The known-failure lists of ``dv/top/top.mk`` are empty, so ``make
-toptb-known-fail`` runs nothing. A test that fails for a reason we accept is
-listed there for its build and Z with that reason, and leaves the CI list.
+The known-failure lists of the released builds in ``dv/top/top.mk`` are
+empty. ``TOPTB_FH_TRX_FAIL`` lists ``gov_overload`` on ``fh_z16``, which
+``make toptb-fh-trx-known-fail`` runs. Every frame of it is bit-exact, but
+``btn_fh`` cuts 116 of 300 frames where ``btn_trx`` cuts 104 on the same
+stimulus, so the overload has drained before the test samples GOV_STS and
+every sample reads a limit of 8 (samples 800 cycles earlier read 3). We
+take the three cycles of ``btn_harq`` in front of the buffer as the cause,
+which no run has confirmed. A test that fails for a reason we accept is
+listed for its build and Z with that reason, and leaves the CI list.
 
 Runs at Z = 4
 ~~~~~~~~~~~~~

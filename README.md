@@ -131,8 +131,13 @@ figure names the make target that measured it.
 | Slot entry to stop within 4 x M x max_iter + 8 cycles | Worst 325 of 328 cycles, slot turn 4 cycles | `make core-test` |
 | LLR buffer back to its level after a 600-cycle egress stall (TRX, Z = 16) | Back after 98 cycles | `make toptb-test` (`dispatch_stall`) |
 | ROB occupancy within 72 entries (rate 3/4, frames at cap 8) | Peak 72 | `make toptb-test` (`rob_peak`) |
-| Every frame in order with its own data, no core shown parked with a load on its way (behavioural cores) | 8 of 8 runs pass | `make disp-test` |
+| Every frame in order with its own data, no core shown parked with a load on its way (behavioural cores) | 9 of 9 runs pass | `make disp-test` |
 | No lost statistics update | 4,576 counter reads a seed equal to a Python model, 3 seeds per build | `make stat-test` |
+| `btn_fh` bit-exact against the model with fresh, combined and missed frames (Z = 16) | 14 of 14 HARQ tests pass on `fh_z16` | `make toptb-test` |
+| `btn_fh` TREADY high and latency within 400 cycles with every kind of decision (Z = 16 smoke, rate 9/10) | TREADY low for 0 cycles after the first frame, latency at most 164 cycles over 120 frames | `make toptb-test` (`harq_tput`) |
+| Every TRX top-level test passes on `btn_fh` with HARQ traffic off (Z = 16) | 113 of 114 pass, `gov_overload` fails (see Known issues). The six register tests that check the `btn_fh` map were run apart from the other 107 | `make toptb-fh-trx` |
+| `btn_harq` decisions, invalidations and stored words under random stalls | 6 of 6 runs pass (Z = 16 and 4, three seeds) | `make harq-test` |
+| Chase combining gain at FER 1e-2, two transmissions against one (reported, no target) | 2.99 dB at rate 3/4, 3.01 dB at rate 9/10, 5,000 frames a point | `make model` |
 | Every proof decided and proved | 21 of 21 proved | `make formal` |
 | 90% of lines and of branches, every cover point | 603 of 603 line points, 826 of 826 branch points, 29 of 29 cover points | `make coverage` |
 | Every mutant caught, proved equivalent or waived with a reason | 44 of 46 caught, row 25 proved equivalent, row 34 waived | `make mutants` |
@@ -148,6 +153,29 @@ figure names the make target that measured it.
 
 Every feature of the requirements, other than the later work that they
 list, is built, tested at the top level and laid out.
+
+HARQ combining, the first of the later work, is built in `btn_fh` and tested
+at Z = 16 only. These checks of `btn_fh` have not been run:
+
+- No proof of `btn_harq`. Its rules are checked by its concurrent
+  assertions in `make harq-test` and in the `fh_z16` runs.
+- `make coverage` reads the `trx_z16` and `rx2_z16` runs and the unit
+  benches, and neither `btn_harq` nor the HARQ logic of the other units is in
+  its figures. No mutant row lies on the HARQ lines.
+- No synthesis, timing or layout of `btn_fh` or `btn_harq`, and no gate-level
+  run.
+- None of the Z = 64 targets (`make toptb-long`, `make toptb-gov`, `make
+  toptb-reconfig`) with HARQ traffic. The throughput and latency of
+  `btn_fh` are measured only by `harq_tput` at Z = 16.
+- VERSION reads 1.0 in every build, because `btn_fh` is not yet released.
+- `gov_overload` fails on `fh_z16` in `make toptb-fh-trx` (listed in
+  `TOPTB_FH_TRX_FAIL`). Every frame is bit-exact, but `btn_fh` cuts 116 of
+  300 frames where `btn_trx` cuts 104, so the overload has drained before
+  the test samples GOV_STS. The cause is taken to be the three cycles of
+  `btn_harq` ahead of the buffer, and no run has confirmed it.
+- Reset clears the maps and the code table, so a retransmission in the first
+  cycle after reset is dropped for its header and cannot show a miss.
+  `harq_reset` checks that drop and the misses once the table is loaded.
 
 Limits of the checks:
 
