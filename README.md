@@ -138,10 +138,10 @@ figure names the make target that measured it.
 | Every TRX top-level test passes on `btn_fh` with HARQ traffic off (Z = 16) | 113 of 114 pass, `gov_overload` fails (see Known issues). The six register tests that check the `btn_fh` map were run apart from the other 107 | `make toptb-fh-trx` |
 | `btn_harq` decisions, invalidations and stored words under random stalls | 6 of 6 runs pass (Z = 16 and 4, three seeds) | `make harq-test` |
 | Chase combining gain at FER 1e-2, two transmissions against one (reported, no target) | 2.99 dB at rate 3/4, 3.01 dB at rate 9/10, 5,000 frames a point | `make model` |
-| Every proof decided and proved | 21 of 21 proved | `make formal` |
+| Every proof decided and proved | 26 of 26 proved (21 of the released builds, 5 of `btn_fh`) | `make formal` |
 | 90% of lines and of branches, every cover point | 603 of 603 line points, 826 of 826 branch points, 29 of 29 cover points | `make coverage` |
 | Every mutant caught, proved equivalent or waived with a reason | 44 of 46 caught, row 25 proved equivalent, row 34 waived | `make mutants` |
-| `.ci/run` within half an hour | Missed, 42 min 47 s and 89.2 CPU minutes on three CPUs | `.ci/run` |
+| `.ci/run` within half an hour | 29 min 40 s and 226.8 CPU minutes on eight CPUs with `btn_fh` added. Missed on three CPUs, 42 min 47 s for the released tree without `btn_fh` | `.ci/run` |
 | 2.5 ns for the core at Z = 64 (ASAP7 slow corner) | Worst slack 653.1 ps before placement | `make synth` |
 | 2.5 ns for the tops at Z = 64 | Worst slack 369.7 ps (`btn_trx`), 760.0 ps (`btn_rx2`) before placement | `make synth` |
 | 2.5 ns for each unit at Z = 64 | Worst slack 121.3 ps (LLR buffer, RX2) at the least, before placement. Registers 465.9 ps, encoder 396.7 ps, ingress 460.8 ps, code table 765.0 ps, dispatcher 791.1 ps, ROB 833.4 ps, statistics 961.7 ps, governor 1,138.5 ps (worst build of each) | `make synth-units` |
@@ -202,10 +202,11 @@ Limits of the checks:
 
 Targets missed or not measured:
 
-- `.ci/run` misses the half-hour aim. Most of its time is the top-level suite
-  (Verilator builds of four configurations and about 170 runs) and the mutant
+- `.ci/run` misses the half-hour aim on three CPUs, and took 29 min 40 s on
+  eight with `btn_fh` added. Most of its time is the top-level suite
+  (Verilator builds of five configurations and about 180 runs) and the mutant
   builds, and no setting was found that shortens them without weakening a
-  check.
+  check. `btn_fh` has not been timed on three CPUs.
 - The Z = 64 timing is before placement. The worst paths of both tops are
   the ingress write addresses into the LLR buffer's 40 tiles, each driven by
   one cell without the buffer tree that placement would add. No Z = 64 run
