@@ -78,21 +78,26 @@ def fine_grid(coarse, fers, step):
     return grid(low, high, step)
 
 
-def main(argv=None):
-    parser = argparse.ArgumentParser(
-        prog="python3 -m btn_model.accuracy",
-        description="Fixed-point model against floating sum-product at FER 1e-2.")
+def curve_parser(module, description):
+    """Options shared by the curve runs of make model."""
+    parser = argparse.ArgumentParser(prog=f"python3 -m btn_model.{module}",
+                                     description=description)
     parser.add_argument("--rates", default="34,910")
     parser.add_argument("--family", default="a")
     parser.add_argument("--z", type=int, default=64)
     parser.add_argument("--frames", type=int, default=5000)
     parser.add_argument("--iterations", type=int, default=8)
     parser.add_argument("--scale", type=float, default=channel.SCALE)
-    parser.add_argument("--offset", type=int, default=None,
-                        help="min-sum offset instead of the code's own")
     parser.add_argument("--step", type=float, default=0.1)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--workers", type=int, default=min(8, os.cpu_count() or 1))
+    return parser
+
+
+def main(argv=None):
+    parser = curve_parser("accuracy", "Fixed-point model against floating sum-product at FER 1e-2.")
+    parser.add_argument("--offset", type=int, default=None,
+                        help="min-sum offset instead of the code's own")
     args = parser.parse_args(argv)
 
     started = time.time()

@@ -1,5 +1,3 @@
-import argparse
-import os
 import sys
 import time
 import zlib
@@ -8,7 +6,7 @@ from multiprocessing import Pool
 import numpy as np
 
 from . import channel, fixed, harq
-from .accuracy import CHUNK, SCAN_FRAMES, TARGET_FER, crossing, fine_grid, grid
+from .accuracy import CHUNK, SCAN_FRAMES, TARGET_FER, crossing, curve_parser, fine_grid, grid
 from .codes import load_code
 
 CURVES = ("one", "two")
@@ -72,18 +70,7 @@ def run(imap, args):
 
 
 def main(argv=None):
-    parser = argparse.ArgumentParser(
-        prog="python3 -m btn_model.chase",
-        description="Chase combining gain of two transmissions at FER 1e-2.")
-    parser.add_argument("--rates", default="34,910")
-    parser.add_argument("--family", default="a")
-    parser.add_argument("--z", type=int, default=64)
-    parser.add_argument("--frames", type=int, default=5000)
-    parser.add_argument("--iterations", type=int, default=8)
-    parser.add_argument("--scale", type=float, default=channel.SCALE)
-    parser.add_argument("--step", type=float, default=0.1)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--workers", type=int, default=min(8, os.cpu_count() or 1))
+    parser = curve_parser("chase", "Chase combining gain of two transmissions at FER 1e-2.")
     args = parser.parse_args(argv)
 
     started = time.time()
