@@ -434,7 +434,7 @@ module btn_ing
   if (HARQ) begin : g_harq_checks
     a_harq_drop_good_frame :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_harq_drop |-> good_start || (state_r == PORT_GOOD) || (state_r == PORT_OVER));
+        o_harq_drop |-> good_start || g_harq.good_frame);
   end
 `endif
 
