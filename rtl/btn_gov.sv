@@ -31,7 +31,9 @@ module btn_gov
           entered_nxt[s][i] = 1'b0;
         end else if (i_core_wait[s] && (i_occupancy[s] >= i_cfg[s].threshold[i])) begin
           entered_nxt[s][i] = 1'b1;
-        end else if (raised < SUM_W'(i_cfg[s].threshold[i])) begin
+        end else if ((i_occupancy[s] == '0) || (raised < SUM_W'(i_cfg[s].threshold[i]))) begin
+          // An empty buffer leaves every step, also one whose threshold is at
+          // or below the hysteresis
           entered_nxt[s][i] = 1'b0;
         end
       end
