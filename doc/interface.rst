@@ -26,8 +26,9 @@ bits, and the last M columns are the parity part.
 - The encoder needs both staircase blocks of every parity column. The code
   table checks only that no block lies off the staircase, so firmware must
   write them.
-- The layer order is a list of M row numbers. The decoder processes the rows in
-  this order in every iteration.
+- The layer order is a list of M row numbers. A row may be named more than
+  once, and each layer position then keeps check messages of its own. The
+  decoder processes the rows in this order in every iteration.
 - Each code has a min-sum offset of 0 to 3, used by every frame decoded with it.
 
 Rate matching
@@ -106,8 +107,8 @@ Syndrome, early termination and the cap
   clean).
 - The decoded bits are the hard decisions of the final APP values.
 - The flipped-bit count is the number of positions P to K - S - 1 whose
-  decoded bit differs from the hard decision of the channel LLR at that
-  position.
+  decoded bit differs from the hard decision of the channel LLR (for a
+  combined frame, the combined LLR) at that position.
 
 An all-zero frame never passes a layer, so it runs to its cap with parity
 satisfied clear.
@@ -219,9 +220,10 @@ The first beat of a frame is looked up in the stream's active MCS map. The
 header is bad when the TUSER stream differs from the port's stream, the entry
 is not valid, or the entry's code is not configured in the entry's bank. A
 frame with a bad header is accepted at full rate and discarded up to and
-including its TLAST. It takes no buffer slot and no bank reference, the
-stream's HDR_DROP counter increments and IRQ_STATUS.HDR_ERR of the port's
-stream is set. A bad header never produces an egress frame.
+including its TLAST. It takes no buffer slot and no bank reference. HDR_DROP
+of the port's stream increments and IRQ_STATUS.HDR_ERR is set at the end of
+the cycle that accepts the bad first beat. A bad header never produces an
+egress frame.
 
 TREADY comes from a flop and does not depend on TDATA, TUSER or TLAST in the
 same cycle. A first beat therefore waits with TREADY low while no buffer slot
@@ -243,7 +245,10 @@ is not a drop:
 - When TLAST is late, the beats after beat B are accepted and discarded up to
   TLAST.
 - The frame is decoded and delivered with the len_err flag set. The stream's
-  LEN_ERR counter increments and IRQ_STATUS.LEN_ERR is set.
+  LEN_ERR increments and IRQ_STATUS.LEN_ERR is set once per frame, in a cycle
+  between the acceptance of the beat that shows the error (or the ING_ABORT
+  write) and the acceptance of the frame's last egress beat (for a frame on
+  the encoder input, its last coded beat).
 
 Every frame with a good header produces exactly one egress frame.
 
@@ -258,9 +263,10 @@ Writing 1 to ING_ABORT bit s closes the frame in progress on stream s at once,
 as a length error (remaining LLRs 0). A frame being discarded for a bad header
 simply ends. The port is then between frames, so beats that the source still
 sends are taken as a new frame. With no frame in progress the write has no
-effect. While a frame is in progress, the port holds TREADY low in the cycle
-of the ING_ABORT write, so a beat offered in that cycle belongs to the next
-frame.
+effect. A first beat that is offered and not yet accepted is not a frame in
+progress. While a frame is in progress or being discarded, the port holds
+TREADY low in the cycle of the ING_ABORT write, so a beat offered in that
+cycle belongs to the next frame.
 
 Throughput
 ~~~~~~~~~~
@@ -461,9 +467,10 @@ it enters a slot of that core when a slot becomes free. Among the cores with
 an empty stage, a core with a free slot is taken first. Otherwise the frame
 goes to the core whose earliest possible stop is nearest, counted from each
 running slot's own bound (4M times its cap, less the cycles it has run). Ties
-go to the first core at or after the one that follows the core of the
-previous dispatch (core 0 after reset). Frames of a stream enter the cores in
-the order of their header acceptance, and they may finish in any order.
+go to the first core at or after the rotation point, which is core 0 after
+reset and then the core after the one of the previous dispatch. Frames of a
+stream enter the cores in the order of their header acceptance, and they may
+finish in any order.
 Finished frames are unloaded one a cycle at most, round robin over the cores,
 and the beats of successive unloads follow back to back.
 
@@ -484,12 +491,14 @@ streams by weighted round robin. Stream s has a weight W_s of 1 to 15
 (DISP_WEIGHT). While both streams have a frame that can be dispatched, the
 dispatcher takes W_0 frames of stream 0, then W_1 frames of stream 1, and so
 on. A stream whose frame cannot be dispatched is passed over and loses the
-rest of its turn, so the policy is work-conserving. While both streams have
-frames waiting, stream s therefore gets at least W_s / (W_0 + W_1) of the
-dispatches that the resources allow. With both ports loaded and the buffer
-full, a stream keeps frames buffered for its turns only through its buffer
-reserve (below), because a stream with no complete frame in the buffer at a
-decision is passed over.
+rest of its turn, so the policy is work-conserving. The dispatch made in its
+place starts a full turn of the other stream. A stream whose buffered frames
+run out during its turn, for example because decisions come faster than its
+port completes frames, can therefore get less than W_s / (W_0 + W_1) of the
+dispatches, also of the decisions at which it has a frame. With both ports
+loaded and the buffer full, a stream keeps frames buffered for its turns only
+through its buffer reserve (below), because a stream with no complete frame
+in the buffer at a decision is passed over.
 
 Each stream also has a reserve of buffer slots, core units and reorder-buffer
 entries (RSV_LBUF, RSV_CORE, RSV_ROB). Stream s may take a free unit of a
@@ -681,10 +690,12 @@ CT_DATA         row r      256     10
 CT_DATA         column c   4       40
 ==============  =========  ======  =========
 
-A code takes three words, CODE[n] +0, +4 and +8. Every field of a register is
-listed below with its reset value. In a field with one bit per stream or
-core, bit s belongs to stream s and bit c to core c. ID reads the build and
-the parameters of the top, and VERSION the release (1.0 for this one).
+A code takes three words, CODE[n] +0, +4 and +8. An unused word of the CODE
+window (CODE[n] +12) is refused after the code table's wait states. Every
+field of a register is listed below with its reset value. In a field with one
+bit per stream or core, bit s belongs to stream s and bit c to core c. ID
+reads the build and the parameters of the top, and VERSION the release (1.0
+for this one).
 A later release that adds a mode raises MINOR, and one that changes a
 register or frame format of this release raises MAJOR.
 
@@ -829,7 +840,7 @@ A transfer with PSLVERR changes no state. PSLVERR is returned for:
 - a CODE or CT_DATA access with no bank open, or to code NUM_CODES or above
 - a CODE +0 write with ROWS outside 4 to 10
 - a layer-order write before ROWS, or with a layer below ROWS naming a row of
-  ROWS or above (nibbles of layers at or above ROWS are ignored)
+  ROWS or above (nibbles of layers at or above ROWS are ignored and read 0)
 - a CT_DATA access to a row at or above ROWS, a column above 39, or a code
   without ROWS
 - a CT_DATA write of a shift of Z or more other than 0x7F, of a 33rd block in
@@ -837,7 +848,7 @@ A transfer with PSLVERR changes no state. PSLVERR is returned for:
 - an MCS_SHADOW write while the stream's commit is pending
 - an MCS_SHADOW write with VALID set and SHORTEN not a multiple of 8 or above
   16Z, MAX_ITER 0 or above 8, or CODE of NUM_CODES or above (writing 0 clears
-  an entry)
+  an entry, and a write with VALID clear is stored as written)
 - a GOV_THR write with a threshold above 16, a GOV_LIM write with a limit
   above 8
 - a DISP_WEIGHT write with a weight of 0, an RSV_LBUF, RSV_CORE or RSV_ROB
@@ -870,6 +881,10 @@ back, a frame time is 5 cycles on the TRX LLR port and the encoder input
 (at rate 9/10), and 10 cycles on an RX2 port, so a commit requested during a
 frame lands within that frame time.
 
+A COMMIT write while the stream is pending has no further effect, except in
+the cycle in which the commit lands, where it makes the stream pending again.
+The commit then lands a second time, with the same shadow map.
+
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
 
@@ -878,10 +893,12 @@ Where requests meet
 - CT_WSEL and a header acceptance in the same cycle: they never involve the
   same bank, because a header takes only an active bank and CT_WSEL fails on
   one.
-- CT_WSEL and the last reference release of a bank in the same cycle: CT_WSEL
-  sees the count before the release and fails.
-- An MCS_SHADOW write with a commit pending fails. Firmware polls COMMIT_STS
-  or waits for IRQ_STATUS.COMMIT.
+- CT_WSEL and the last reference release of a bank, or the landing of a
+  commit after which no map names the bank, in its completion cycle: CT_WSEL
+  sees the state before and fails.
+- An MCS_SHADOW write fails when the stream's commit is still pending in the
+  cycle before its completion cycle, including when it lands in that cycle.
+  Firmware polls COMMIT_STS or waits for IRQ_STATUS.COMMIT.
 - CORE_PARK set while a load to that core is under way, or in the cycle
   after the decision for it: the load completes and the frame runs in that
   core. No load is decided for the core after the write, and CORE_STS shows
@@ -911,13 +928,14 @@ valid flag, reference count, counter and interrupt cause, and returns every
 control state to idle. While reset is asserted o_llr_tready, o_enc_tready,
 o_out_tvalid, o_cw_tvalid and o_pready are low. In the first cycle after reset
 the block accepts an APB access, an LLR beat and an encoder beat. An APB
-transfer whose setup phase falls in the last reset cycle completes in the
-first cycle after reset with the register's usual wait states (none outside
-the code-table and STAT registers). A transfer whose access phase is under
-way when reset is asserted is dropped and has no effect. Reset may last a
-single cycle. Reset restores the reset values of every
-register, including the governor, dispatch and window settings, and ends the
-current statistics interval without a snapshot (every count reads 0). Code-table RAM contents are
-undefined after reset and are never read before they are written. In
-``btn_fh`` reset clears every HARQ process (see HARQ combining), and the
-first frame of a process after reset is decided against the cleared state.
+transfer whose setup phase falls in the last reset cycle has its first access
+cycle in the first cycle after reset and completes after the register's usual
+wait states (none outside the code-table and STAT registers). A transfer
+whose access phase is under way when reset is asserted is dropped and has no
+effect. Reset may last a single cycle. Reset restores the reset values of
+every register, including the governor, dispatch and window settings, and
+ends the current statistics interval without a snapshot (every count reads
+0). Code-table RAM contents are undefined after reset and are never read
+before they are written. In ``btn_fh`` reset clears every HARQ process (see
+HARQ combining), and the first frame of a process after reset is decided
+against the cleared state.
