@@ -440,8 +440,11 @@ are:
 - A step is entered only in a cycle in which its stream waits for a core
   slot. With the settings unchanged, the limit does not fall in the cycle
   after one without a wait, so an egress stall never cuts a frame.
-- In the cycle after one in which occupancy plus hysteresis is below every
-  enabled threshold, the limit is 8.
+- In the cycle after one in which the occupancy is 0, or occupancy plus
+  hysteresis is below every enabled threshold, the limit is 8. The empty
+  buffer is what releases a step whose threshold is at or below the
+  hysteresis, because occupancy plus hysteresis never falls below that
+  threshold.
 
 One helper invariant states the limit as the smallest limit of the entered
 steps under the settings of the cycle before.
@@ -635,7 +638,7 @@ ing_trx        btn_ing       TRX    k-induction, Bitwuzla   1      pass    11 s
 ing_fh         btn_ing       FH     k-induction, Bitwuzla   1      pass    11 s
 ing_rx2s0      btn_ing       RX2    k-induction, Bitwuzla   1      pass    11 s
 ing_rx2s1      btn_ing       RX2    k-induction, Bitwuzla   1      pass    11 s
-gov            btn_gov       both   k-induction, Yices      1      pass    2 s
+gov            btn_gov       both   k-induction, Yices      1      pass    1 s
 enc            btn_enc       TRX    k-induction, Bitwuzla   1      pass    19 s
 encdrain       btn_enc       TRX    k-induction, Bitwuzla   1      pass    45 s
 =============  ============  =====  ======================  =====  ======  ========
@@ -703,6 +706,8 @@ csr_cover      MCS_SHADOW write refused while its commit is   4
                pending
 cover_gov      Limit 2 held through a cycle without a wait    3
 cover_gov      Return to 8 after a cut, stream 1              3
+cover_gov      Return to 8 at occupancy 0 from a cut by a     3
+               step at or below the hysteresis
 cover_ingtrx   Bad header that opens a frame                  1
 cover_ingtrx   Abort that marks a queued beat                 2
 cover_ingtrx   Last word of the second frame, length error    15
@@ -783,6 +788,7 @@ gov        A step is entered without a wait                 1 (entry)        1 (
 gov        The limit is 9 with no step entered              2 (range)        2 (range)
 gov        A step is left only below the threshold less     3 (return)       3 (return)
            twice the hysteresis
+gov        Occupancy 0 does not leave a step                3 (return)       3 (return)
 enc        A parity stage moves into a full one             15 (helper)      18 (order)
 enc        TREADY is not held low for an abort              2 (abort)        2 (abort)
 enc        A release follows every coded beat               15 (release)     15 (release)
@@ -956,7 +962,8 @@ a_enter_on_wait           btn_gov       A step is entered only in a cycle in whi
                                         waits
 a_no_cut_without_wait     btn_gov       With the settings held, the limit does not fall after a
                                         cycle without a wait
-a_limit_release           btn_gov       The limit is 8 after a cycle below every threshold
+a_limit_release           btn_gov       The limit is 8 after a cycle with occupancy 0 or below
+                                        every threshold
 a_enc_ref_at_good_header  btn_enc       A reference exactly at a good header, to the bank of its
                                         valid active entry
 a_coded_order             btn_enc       A coded beat carries the entry of the oldest accepted

@@ -538,8 +538,10 @@ through four steps. Step i has a threshold T_i (GOV_THR) and a limit L_i
   the other stream's turn or for the load bus does not count, so egress
   backpressure never lowers the limit. A stream held back by the other
   stream's core reserve may load no core, so it waits for the cores.
-- Step i is left in a cycle in which the occupancy plus H is below T_i, where
-  H is the hysteresis GOV_LIM.HYST.
+- Step i is left in a cycle in which the occupancy is 0 or the occupancy
+  plus H is below T_i, where H is the hysteresis GOV_LIM.HYST. An empty
+  buffer therefore leaves every step, also one whose threshold is at or
+  below H.
 - The limit is the smallest L_i of the entered steps, or 8 with none entered.
   The cores use max(2, limit), so limits of 0 to 2 all act as 2.
 - A change of occupancy reaches the limit seen by the cores within three

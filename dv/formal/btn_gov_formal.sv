@@ -46,13 +46,13 @@ module btn_gov_formal
   logic     [NUM_STREAMS-1:0]             below;
   logic     [NUM_STREAMS-1:0]             floor_set;
 
-  // Occupancy plus hysteresis below every enabled threshold
+  // Every enabled step left, by an empty buffer or by occupancy plus hysteresis
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       below[s] = 1'b1;
       floor_set[s] = 1'b1;
       for (int i = 0; i < GOV_STEPS; i++) begin
-        if ((i_cfg[s].threshold[i] != '0)
+        if ((i_cfg[s].threshold[i] != '0) && (i_occupancy[s] != '0)
             && (SUM_W'(i_occupancy[s]) + SUM_W'(i_cfg[s].hyst) >= SUM_W'(i_cfg[s].threshold[i]))) begin
           below[s] = 1'b0;
         end
@@ -99,7 +99,7 @@ module btn_gov_formal
           assert (limit[s] >= limit_r[s]);
         end
 
-        // below every threshold, every step is left
+        // empty or below every threshold, every step is left
         if (seen_r && below_r[s]) begin
           assert (32'(limit[s]) == MAX_ITER);
         end
@@ -134,10 +134,30 @@ module btn_gov_formal
 
   // REACHABILITY
 `ifdef FORMAL_COVER
+  logic low_step;
+  logic low_step_r;  // stream 0 empty with a cutting step at or below the hysteresis
+
+  always_comb begin
+    low_step = 1'b0;
+    for (int i = 0; i < GOV_STEPS; i++) begin
+      if (u_gov.entered_r[0][i] && (i_cfg[0].threshold[i] != '0)
+          && (SUM_W'(i_cfg[0].threshold[i]) <= SUM_W'(i_cfg[0].hyst))
+          && (32'(i_cfg[0].limit[i]) < MAX_ITER)) begin
+        low_step = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    low_step_r <= low_step && (i_occupancy[0] == '0);
+  end
+
   always_comb begin
     if (i_rst_n) begin
       cover (seen_r && (limit[0] == ITER_W'(2)) && !wait_r[0] && (cfg_r[0] == cfg_rr[0]));
       cover (seen_r && (limit_r[1] != ITER_W'(MAX_ITER)) && below_r[1]);
+      cover (seen_r && (limit_r[0] != ITER_W'(MAX_ITER)) && low_step_r
+             && (32'(limit[0]) == MAX_ITER));
     end
   end
 `endif

@@ -23,7 +23,7 @@ module btn_gov_sva
       below[s] = 1'b1;
       floor_set[s] = 1'b1;
       for (int i = 0; i < GOV_STEPS; i++) begin
-        if ((i_cfg[s].threshold[i] != '0)
+        if ((i_cfg[s].threshold[i] != '0) && (i_occupancy[s] != '0)
             && (SUM_W'(i_occupancy[s]) + SUM_W'(i_cfg[s].hyst) >= SUM_W'(i_cfg[s].threshold[i]))) begin
           below[s] = 1'b0;
         end
