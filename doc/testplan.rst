@@ -655,108 +655,116 @@ than the 32 core slots can carry at one frame every five cycles.
 Governor and parking tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-==============  ===========================================================
-Test            Stimulus and checks
-==============  ===========================================================
-gov_load        Every port at the target point, back to back, egress
-                ready, governor at its reset settings. No TREADY low cycle
-                after the first frame and fewer than 1% of frames cut.
-gov_load_long   gov_load with 2,000 frames at Z = 64 on TRX (the governor
-                target, ``make toptb-gov``). The ``turnover:`` lines give
-                the slot overhead.
-gov_overload    Every port at the overload point. At least one frame of
-                every stream is cut, and every cut frame runs two or more
-                iterations and matches the model at its reported count. In
-                RX2 the thresholds are 4, 6, 8 and 10, because the two
-                streams share 16 slots and only one of them can hold 9.
-                GOV_STS must read a limit below 8 for every stream in 100
-                reads, and FRAMES and GOV_CUT of every statistics set must
-                equal the bench's counts of the egress.
-gov_inflight    TRX only, because an RX2 port fills the slots too slowly
-                to keep a frame waiting. Every core slot and every load
-                stage takes a frame of random LLRs (early termination off,
-                MAX_ITER 8) and one more frame waits for a slot. A GOV_THR
-                write then enables step 0 with a threshold of 1, limit 2
-                and then 5, earlier by the time the staged frames take to
-                arrive. GOV_STS must show the limit, and each frame whose
-                stopping point is clear from its timing (within 24 cycles
-                of slack on the boundary) must stop exactly at its next
-                boundary or at the limit. The others are checked against
-                the model's history.
-gov_hyst        TRX only. Every core is parked with six frames in the buffer,
-                so the occupancy stays at 6. Step 0 has limit 3 and
-                hysteresis 2. GOV_STS must read 3 at threshold 4, 3 at 7
-                and 8 (6 + 2 is not below them), 8 at 9, 8 at 7 again (not
-                entered from below) and 3 at 6. With hysteresis 0 the
-                limit must return to 8 at threshold 7. The frames then run
-                at the full limit against the model.
-gov_stall       The target point at full load with egress stalls of 300 and
-                600 cycles. GOV_STS must read 8 for every stream at the end
-                of each stall, and the buffer must be full at the end of the
-                longer one. The backlog after a stall waits for core slots,
-                so its cuts are printed and not bounded.
-gov_rx2_mix     RX2: stream 0 at the target point and stream 1 of random
-                LLRs, both at full rate. Stream 0 has fewer than 1% of its
-                frames cut, and stream 1 is cut.
-wrr_share       RX2: stream 0 of random LLRs and stream 1 at 5 dB, both at
-                full rate. Over 2,000 cycles no stream 1 frame is cut and
-                its latency stays within 1,000 cycles, and the frames and
-                stall cycles of port 1 are printed. Then the
-                governor is switched off, RSV_CORE and RSV_ROB are set to
-                0 and RSV_LBUF to 8, both streams run to the cap and
-                DISP_WEIGHT is written to 3 and 1, then to 1 and 3. Over
-                3,000 cycles, starting 1,000 cycles after each change, the
-                stream of weight 3 must get at least 70% of the frames and
-                the other at least 20%.
-rsv_park        RX2: RSV_CORE of 16 for both streams, both ports at full
-                rate, four and then seven cores parked under load. Each
-                stream must take and deliver frames in every 2,000-cycle
-                window.
-park_oldest     The oldest frame of stream 0 (random LLRs, rate 3/4) is
-                decoded alone, and the core that CORE_STS shows busy is
-                parked. Rate 9/10 frames follow at full rate and wait
-                behind it in the ROB. In RX2, 40 frames of stream 1 are
-                held at the egress first, so ROB_OCC must read 72 while
-                the parked core still holds the frame. The core must show
-                parked after it drains, and every frame is delivered.
-park_all        Full load with random egress backpressure. Three times,
-                every core is parked: once CORE_STS shows all parked, no
-                frame may leave and no port may take a frame for 500
-                cycles, and the buffer holds 16 slots. After unparking,
-                frames of every stream must leave again within 500
-                cycles. The 500 cycles allow for Z = 4, where about a
-                quarter of the frames run to the cap of 8 iterations (320
-                cycles at rate 3/4) and a stream's frames leave in order.
-reconfig        Rate 9/10, early termination off, MAX_ITER 8, back to back,
-                egress ready. Entry 0 of every stream switches between
-                family a in bank 0 and family b in bank 1 with a commit
-                that lands at the TLAST of every third frame, while each
-                core in turn is parked and unparked. Every frame must be
-                bit-exact and in order, and every latency within 400
-                cycles.
-                In TRX the encoder stream commits too, every third
-                encoder frame: its frames go in groups of three released
-                every other decoder commit, and its commit bit goes with
-                the decoder's COMMIT write while its input is between
-                groups. Every coded frame must match the model's encoding
-                with the code of its group. No frame may be cut, because
-                the budget carries rate 9/10 at eight iterations with one
-                core parked.
-reconfig_long   reconfig with 300 commits (not in CI, ``make
-                toptb-reconfig`` at Z = 64 on both builds).
-commit_full     With the governor off and the egress held, frames of random
-                LLRs fill every core slot and the buffer. A commit to a
-                code in the other bank then lands at once, COMMIT_STS
-                shows the old bank referenced and CT_WSEL of it fails. New
-                frames use the new code, and the old bank opens once the
-                egress has drained.
-mixed_core      RX2: every core but core 0 is parked, and stream 0 sends
-                frames shortened by 16Z and punctured while stream 1 sends
-                full-length frames of the other rate. CORE_STS must never
-                show another core busy. A stream that waits for the one
-                unparked core can step the governor, so each cut frame is
-                checked against the model's iteration history.
-==============  ===========================================================
+==================  ===========================================================
+Test                Stimulus and checks
+==================  ===========================================================
+gov_load            Every port at the target point, back to back, egress
+                    ready, governor at its reset settings. No TREADY low cycle
+                    after the first frame and fewer than 1% of frames cut.
+gov_load_long       gov_load with 2,000 frames at Z = 64 on TRX (the governor
+                    target, ``make toptb-gov``). The ``turnover:`` lines give
+                    the slot overhead.
+gov_overload        Every port at the overload point. At least one frame of
+                    every stream is cut, and every cut frame runs two or more
+                    iterations and matches the model at its reported count. In
+                    RX2 the thresholds are 4, 6, 8 and 10, because the two
+                    streams share 16 slots and only one of them can hold 9.
+                    GOV_STS must read a limit below 8 for every stream in 100
+                    reads, and FRAMES and GOV_CUT of every statistics set must
+                    equal the bench's counts of the egress.
+gov_inflight        TRX only, because an RX2 port fills the slots too slowly
+                    to keep a frame waiting. Every core slot and every load
+                    stage takes a frame of random LLRs (early termination off,
+                    MAX_ITER 8) and one more frame waits for a slot. A GOV_THR
+                    write then enables step 0 with a threshold of 1, limit 2
+                    and then 5, earlier by the time the staged frames take to
+                    arrive. GOV_STS must show the limit, and each frame whose
+                    stopping point is clear from its timing (within 24 cycles
+                    of slack on the boundary) must stop exactly at its next
+                    boundary or at the limit. The others are checked against
+                    the model's history.
+gov_hyst            TRX only. Every core is parked with six frames in the buffer,
+                    so the occupancy stays at 6. Step 0 has limit 3 and
+                    hysteresis 2. GOV_STS must read 3 at threshold 4, 3 at 7
+                    and 8 (6 + 2 is not below them), 8 at 9, 8 at 7 again (not
+                    entered from below) and 3 at 6. With hysteresis 0 the
+                    limit must return to 8 at threshold 7. The frames then run
+                    at the full limit against the model.
+gov_empty_release   Every core is parked with four rate 9/10 frames a stream
+                    in the buffer, T_0 = 1, L_0 = 3 and H = 2, so GOV_STS reads
+                    3. Once the unparked cores have emptied the buffer, GOV_STS
+                    must read 8 within 8 cycles, and a frame of random LLRs
+                    with early termination off must run all 8 iterations
+                    without gov_cut. The same is repeated with five frames, the
+                    reset limits and thresholds 2, 4, 6 and 8 (limit 4 while
+                    they wait). Both RX2 streams are checked at once.
+gov_stall           The target point at full load with egress stalls of 300 and
+                    600 cycles. GOV_STS must read 8 for every stream at the end
+                    of each stall, and the buffer must be full at the end of the
+                    longer one. The backlog after a stall waits for core slots,
+                    so its cuts are printed and not bounded.
+gov_rx2_mix         RX2: stream 0 at the target point and stream 1 of random
+                    LLRs, both at full rate. Stream 0 has fewer than 1% of its
+                    frames cut, and stream 1 is cut.
+wrr_share           RX2: stream 0 of random LLRs and stream 1 at 5 dB, both at
+                    full rate. Over 2,000 cycles no stream 1 frame is cut and
+                    its latency stays within 1,000 cycles, and the frames and
+                    stall cycles of port 1 are printed. Then the
+                    governor is switched off, RSV_CORE and RSV_ROB are set to
+                    0 and RSV_LBUF to 8, both streams run to the cap and
+                    DISP_WEIGHT is written to 3 and 1, then to 1 and 3. Over
+                    3,000 cycles, starting 1,000 cycles after each change, the
+                    stream of weight 3 must get at least 70% of the frames and
+                    the other at least 20%.
+rsv_park            RX2: RSV_CORE of 16 for both streams, both ports at full
+                    rate, four and then seven cores parked under load. Each
+                    stream must take and deliver frames in every 2,000-cycle
+                    window.
+park_oldest         The oldest frame of stream 0 (random LLRs, rate 3/4) is
+                    decoded alone, and the core that CORE_STS shows busy is
+                    parked. Rate 9/10 frames follow at full rate and wait
+                    behind it in the ROB. In RX2, 40 frames of stream 1 are
+                    held at the egress first, so ROB_OCC must read 72 while
+                    the parked core still holds the frame. The core must show
+                    parked after it drains, and every frame is delivered.
+park_all            Full load with random egress backpressure. Three times,
+                    every core is parked: once CORE_STS shows all parked, no
+                    frame may leave and no port may take a frame for 500
+                    cycles, and the buffer holds 16 slots. After unparking,
+                    frames of every stream must leave again within 500
+                    cycles. The 500 cycles allow for Z = 4, where about a
+                    quarter of the frames run to the cap of 8 iterations (320
+                    cycles at rate 3/4) and a stream's frames leave in order.
+reconfig            Rate 9/10, early termination off, MAX_ITER 8, back to back,
+                    egress ready. Entry 0 of every stream switches between
+                    family a in bank 0 and family b in bank 1 with a commit
+                    that lands at the TLAST of every third frame, while each
+                    core in turn is parked and unparked. Every frame must be
+                    bit-exact and in order, and every latency within 400
+                    cycles.
+                    In TRX the encoder stream commits too, every third
+                    encoder frame: its frames go in groups of three released
+                    every other decoder commit, and its commit bit goes with
+                    the decoder's COMMIT write while its input is between
+                    groups. Every coded frame must match the model's encoding
+                    with the code of its group. No frame may be cut, because
+                    the budget carries rate 9/10 at eight iterations with one
+                    core parked.
+reconfig_long       reconfig with 300 commits (not in CI, ``make
+                    toptb-reconfig`` at Z = 64 on both builds).
+commit_full         With the governor off and the egress held, frames of random
+                    LLRs fill every core slot and the buffer. A commit to a
+                    code in the other bank then lands at once, COMMIT_STS
+                    shows the old bank referenced and CT_WSEL of it fails. New
+                    frames use the new code, and the old bank opens once the
+                    egress has drained.
+mixed_core          RX2: every core but core 0 is parked, and stream 0 sends
+                    frames shortened by 16Z and punctured while stream 1 sends
+                    full-length frames of the other rate. CORE_STS must never
+                    show another core busy. A stream that waits for the one
+                    unparked core can step the governor, so each cut frame is
+                    checked against the model's iteration history.
+==================  ===========================================================
 
 Reset with every slot busy during a table write is ``reset_busy`` above.
 
@@ -1245,6 +1253,8 @@ gov_stall          TRX       GOV_STS 8 and ROB_OCC 72 at the end of both
 gov_inflight       TRX       34 frames checked at an exact boundary
 gov_hyst           TRX       Every GOV_STS read as expected, 6 frames checked
                              (also at two cores, ``trx_z16_c2``)
+gov_empty_release  TRX, RX2  GOV_STS 8 at the first read after the buffer
+                             empties, 11 frames checked a stream
 gov_rx2_mix        RX2       Stream 0 cut in 2 of 400 frames (0.5%), stream 1
                              in 245
 gov_rx2_both       RX2       Model means 5.01 and 5.43 iterations, 183 and 233

@@ -259,6 +259,80 @@ def t_gov_hyst(tb):
     tb.end(100000)
 
 
+def gov_sts(tb, limit):
+    """GOV_STS value and mask with every stream of the build at one limit."""
+    own = streams(tb)
+    return sum(limit << 8 * s for s in own), sum(0xF << 8 * s for s in own)
+
+
+def occupancy(tb, slots):
+    """LBUF_OCC value and mask with every stream of the build holding the same slots."""
+    own = streams(tb)
+    return sum(slots << 8 * s for s in own), sum(0x1F << 8 * s for s in own)
+
+
+def drain_to_full_limit(tb, count, limit):
+    """count frames a port wait behind parked cores at the limit, then the cores drain them.
+
+    The limit must be back at 8 once the buffer is empty, and a frame of
+    random LLRs with early termination off must then run all 8 iterations.
+    """
+    every = all_cores(tb)
+    tb.write(CORE_PARK, every)
+    tb.poll(CORE_STS, every, 0xFF, 4000)
+    tb.hold_all()
+    for p in range(tb.ports):
+        awgn_block(tb, p, count, 5.0)
+    tb.release_all()
+    for p in range(tb.ports):
+        tb.wait_sent(p, 4000)
+    tb.idle(120)
+    tb.read(LBUF_OCC, *occupancy(tb, count))
+    tb.read(GOV_STS, *gov_sts(tb, limit))
+
+    tb.note("cores unparked, buffer drained")
+    tb.write(CORE_PARK, 0)
+    tb.poll(LBUF_OCC, *occupancy(tb, 0), 4000)
+    tb.poll(GOV_STS, *gov_sts(tb, 8), 8)
+    for s in streams(tb):
+        tb.wait_out(s, 4000)
+
+    # With no history lines the bench accepts no early stop, so a frame
+    # capped below 8 iterations fails its status check
+    tb.note("frame at MAX_ITER")
+    tb.set_ctrl(False)
+    tb.history = False
+    for p in range(tb.ports):
+        result = tb.frame(p, 0, "random")
+        assert result.iterations == 8 and not result.gov_cut
+    for s in streams(tb):
+        tb.wait_out(s, 4000)
+    tb.set_ctrl(True)
+    tb.history = True
+
+
+def t_gov_empty_release(tb):
+    """An empty buffer leaves every step, also one whose threshold is at or below H.
+
+    Four rate 9/10 frames a stream wait behind parked cores with T_0 = 1,
+    L_0 = 3 and H = 2. Then five wait with the reset limits and H under
+    thresholds of 2, 4, 6 and 8, which enters steps 0 and 1. Each time
+    GOV_STS must return to 8 once the cores have emptied the buffer.
+    """
+    one_code(tb, "910")
+    for s in streams(tb):
+        tb.write(GOV_THR[s], gov_thr(1))
+        tb.write(GOV_LIM[s], gov_lim(3, 0, 0, 0, 2))
+    drain_to_full_limit(tb, 4, 3)
+
+    tb.note("reset limits, step 0 at threshold 2")
+    for s in streams(tb):
+        tb.write(GOV_THR[s], gov_thr(2, 4, 6, 8))
+        tb.write(GOV_LIM[s], gov_lim())
+    drain_to_full_limit(tb, 5, 4)
+    tb.end(20000)
+
+
 def t_gov_stall(tb, frames=None):
     """The 3.5-iteration point at full load: egress stalls of 300 and 600 cycles leave the limit at 8.
 
@@ -1024,6 +1098,7 @@ SCHED_TESTS = {
     "gov_inflight": t_gov_inflight,
     "gov_stall": t_gov_stall,
     "gov_hyst": t_gov_hyst,
+    "gov_empty_release": t_gov_empty_release,
     "gov_rx2_mix": t_gov_rx2_mix,
     "wrr_share": t_wrr_share,
     "rsv_park": t_rsv_park,

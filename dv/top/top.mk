@@ -158,7 +158,7 @@ toptb-run:
 # These need the governor, weighted round robin and reserves. Each list less
 # its known failures runs ahead of toptb-test.
 TOPTB_SCHED16_TESTS := gov_load gov_overload gov_stall park_oldest park_all reconfig commit_full \
-  gov_sink gov_egress_stall turn_burst park_staged park_rotate reset_staged
+  gov_sink gov_egress_stall turn_burst park_staged park_rotate reset_staged gov_empty_release
 TOPTB_SCHED_TRX_ONLY := gov_inflight gov_hyst
 TOPTB_SCHED_RX2_ONLY := gov_rx2_mix wrr_share rsv_park mixed_core gov_rx2_both
 TOPTB_SCHED64_TESTS := gov_load
