@@ -559,9 +559,11 @@ prog_commit_both           no    Both RX2 ports commit in one write, each at
                                  its own TLAST.
 prog_park_one              no    Every core but one parked under load, on four
                                  different cores.
-prog_gov_pin               no    A pinned governor step, with every STAT count
-                                 equal to the model under the capped
-                                 iteration limit.
+prog_gov_pin               no    Batches held under a governor step by filler
+                                 frames that keep the buffer occupied, with
+                                 every STAT count equal to the model under
+                                 the capped iteration limit, and the limit
+                                 back at 8 once the buffer is empty.
 =========================  ====  ==============================================
 
 The stress cases found three faults of the RTL, which are fixed. The cases

@@ -1,8 +1,8 @@
 import numpy as np
 
 from gen_top import (COMMIT, COMMIT_STS, CORE_PARK, CORE_STS, CT_WSEL, GOV_LIM, GOV_STS, GOV_THR,
-                     HDR_DROP, ING_ABORT, IRQ_STATUS, MCS_ACTIVE, MCS_SHADOW, NO_BLOCK, STAT_SNAP, code_addr, codes,
-                     ct_addr, mcs_word, stat_addr)
+                     HDR_DROP, ING_ABORT, IRQ_STATUS, LBUF_OCC, MCS_ACTIVE, MCS_SHADOW, NO_BLOCK,
+                     STAT_SNAP, code_addr, codes, ct_addr, mcs_word, stat_addr)
 
 STAT_FRAMES = 0
 STAT_PARITY_FAIL = 1
@@ -699,55 +699,56 @@ def pinned_counts(results, limit):
     return counts
 
 
-def t_prog_gov_pin(tb, frames=24):
-    """Step 0 with threshold 1 and hysteresis 2 is never left once entered, so its limit holds.
+def t_prog_gov_pin(tb, frames=24, fillers=None):
+    """Batches decoded under a known iteration limit, whose statistics must match the model.
 
-    The egress status of every frame then shows the cap max(2, L_0), and the
-    statistics of each batch must equal the model's counts under that cap.
-    GOV_LIM is rewritten between batches and once under load, and clearing
-    the threshold returns the limit to 8.
+    Step 0 has threshold 1 and hysteresis 2, so it is left only when the
+    stream's buffer is empty. Each batch waits behind parked cores until the
+    step is entered, and random filler frames on entry 4 follow it, so the
+    buffer stays occupied until every counted frame has been delivered. The
+    counters of entries 0 to 3 must then equal the model's counts under the
+    cap max(2, L_0), and once the buffer is empty GOV_STS must read 8 within
+    a few cycles. GOV_LIM is rewritten with the buffer empty and under load,
+    hysteresis 0 under load keeps the step, and clearing the threshold under
+    load returns the limit to 8.
     """
     z = tb.z
     tb.open(0)
     tb.load(0, 0, codes.load_code("a", "34", z))
     tb.close()
     caps = {0: 8, 1: 3, 2: 2, 3: 1}
+    filler = 4
     for s in streams(tb):
         tb.entry(s, 0, 0, 0)
         tb.entry(s, 1, 0, 0, max_iter=3)
         tb.entry(s, 2, 0, 0, shorten=8 * z, punct=True, max_iter=2)
         tb.entry(s, 3, 0, 0, shorten=16, max_iter=1)
+        tb.entry(s, filler, 0, 0)
     commit_streams(tb)
     tb.set_ctrl(True)
     tb.history = True
     tb.backpressure(100, 0, 0)
     own = streams(tb)
-    limits = {0: 3, 1: 5}
+    every = (1 << tb.cores) - 1
+    occupancy = sum(0x1F << 8 * s for s in own)
+    # The fillers must keep arriving until the counted frames are delivered and
+    # the writes under load are done. At Z = 16 about 50 were needed on the TRX
+    # port and 30 on an RX2 port, and three times that is sent.
+    fillers = fillers or (150 if tb.ports == 1 else 90)
 
-    def lim_word(limit):
-        return limit | 8 << 4 | 8 << 8 | 8 << 12 | 2 << 16
+    def lim_word(limit, hyst=2):
+        return limit | 8 << 4 | 8 << 8 | 8 << 12 | hyst << 16
 
     def sts(values):
         return sum(values[s] << 8 * s for s in own), sum(0xF << 8 * s for s in own)
 
-    for s in own:
-        tb.write(GOV_LIM[s], lim_word(limits[s]))
-        tb.write(GOV_THR[s], 1)
-    tb.note("random frames at full load enter step 0")
-    for p in range(tb.ports):
-        tb.hold(p)
-        for _ in range(60):
-            tb.frame(p, 0, "random")
-    tb.release_all()
-    value, mask = sts(limits)
-    tb.poll(GOV_STS, value, mask, 20000)
-    drain(tb)
-    tb.read(GOV_STS, value, mask)
-
-    def batch(limits, label):
+    def batch(limits, label, under_load=None):
         tb.note(f"batch at limits {limits} ({label})")
+        tb.write(CORE_PARK, every)
+        tb.poll(CORE_STS, every, 0xFF, 4000)
         tb.write(STAT_SNAP, 1)
         results = {(s, e): [] for s in own for e in caps}
+        counted = {}
         for p in range(tb.ports):
             tb.hold(p)
             for i in range(frames):
@@ -755,7 +756,31 @@ def t_prog_gov_pin(tb, frames=24):
                 entry = 0 if i % 2 else int(tb.rng.integers(1, 4))
                 result = tb.frame(p, entry, kind, float(tb.rng.uniform(3.0, 5.5)))
                 results[(tb.port_stream(p), entry)].append((caps[entry], result))
+            counted[tb.port_stream(p)] = tb.exp_count[tb.port_stream(p)]
+            for _ in range(fillers):
+                tb.frame(p, filler, "random")
         tb.release_all()
+
+        # Step entered while the frames wait
+        tb.idle(150)
+        value, mask = sts(limits)
+        tb.poll(GOV_STS, value, mask, 4000)
+        tb.cmd(f"PRINT lbuf_occ_parked {LBUF_OCC:x}")
+        tb.write(CORE_PARK, 0)
+        for s in own:
+            tb.cmd(f"WAIT_IDX {s} {counted[s]} 30000")
+        tb.cmd(f"PRINT lbuf_occ_after_counted {LBUF_OCC:x}")
+        tb.read(GOV_STS, value, mask)
+        if under_load:
+            under_load()
+
+        # Empty buffer leaves the step
+        for p in range(tb.ports):
+            tb.wait_sent(p)
+        tb.poll(LBUF_OCC, 0, occupancy, 20000)
+        tb.idle(3)
+        tb.cmd(f"GOVSAMPLE 4 0 2 {sum(1 << s for s in own)}")
+
         drain(tb)
         tb.write(STAT_SNAP, 1)
         for (s, e), frames_of in results.items():
@@ -764,57 +789,52 @@ def t_prog_gov_pin(tb, frames=24):
                 if k == 2 or k == 4:
                     continue
                 tb.read(stat_addr(s, e, k), int(counts[k]))
+        for s in own:
+            tb.read(stat_addr(s, filler, STAT_FRAMES), fillers)
 
-    batch(limits, "pinned")
+    limits = {0: 3, 1: 5}
+    for s in own:
+        tb.write(GOV_LIM[s], lim_word(limits[s]))
+        tb.write(GOV_THR[s], 1)
+    batch(limits, "first entry")
 
-    tb.note("GOV_LIM rewritten while idle, the step stays entered")
+    tb.note("GOV_LIM rewritten with the buffer empty, no step is entered")
     limits = {0: 0, 1: 6}
     for s in own:
         tb.write(GOV_LIM[s], lim_word(limits[s]))
-    value, mask = sts(limits)
+    value, mask = sts({0: 8, 1: 8})
     # The limit is applied in the cycle after the access cycle and shows in
-    # GOV_STS one cycle later, so a read with one idle cycle is the first to see it
+    # GOV_STS one cycle later, so a read after one idle cycle would see a step
     tb.idle(1)
     tb.read(GOV_STS, value, mask)
-    batch(limits, "limits 0 and 6")
 
-    tb.note("GOV_LIM rewritten under load")
-    for p in range(tb.ports):
-        tb.hold(p)
-        for _ in range(30):
-            tb.frame(p, 0, "random")
-    tb.release_all()
-    tb.idle(400)
-    limits = {0: 4, 1: 3}
-    for s in own:
-        tb.write(GOV_LIM[s], lim_word(limits[s]))
-    value, mask = sts(limits)
-    tb.idle(1)
-    tb.read(GOV_STS, value, mask)
-    drain(tb)
-    batch(limits, "limits 4 and 3")
-
-    tb.note("hysteresis 0 while idle leaves the step, and 2 does not enter it again")
-    for hyst in (0, 2):
+    def rewrite_limits(new_limits):
+        tb.note("GOV_LIM rewritten under load")
         for s in own:
-            tb.write(GOV_LIM[s], lim_word(limits[s]) & ~(0xF << 16) | hyst << 16)
+            tb.write(GOV_LIM[s], lim_word(new_limits[s]))
+        value, mask = sts(new_limits)
+        tb.idle(1)
+        tb.read(GOV_STS, value, mask)
+
+    def hyst_and_clear(limits):
+        tb.note("hysteresis 0 under load keeps the step")
+        for s in own:
+            tb.write(GOV_LIM[s], lim_word(limits[s], hyst=0))
+        value, mask = sts(limits)
+        tb.idle(1)
+        tb.read(GOV_STS, value, mask)
+        for s in own:
+            tb.write(GOV_LIM[s], lim_word(limits[s]))
+        tb.note("threshold cleared under load, the limit returns to 8")
+        for s in own:
+            tb.write(GOV_THR[s], 0)
         value, mask = sts({0: 8, 1: 8})
         tb.idle(1)
         tb.read(GOV_STS, value, mask)
 
-    tb.note("threshold cleared under load, the limit returns to 8")
-    for p in range(tb.ports):
-        tb.hold(p)
-        for _ in range(20):
-            tb.frame(p, 0, "random")
-    tb.release_all()
-    tb.idle(300)
-    for s in own:
-        tb.write(GOV_THR[s], 0)
-    value, mask = sts({0: 8, 1: 8})
-    tb.idle(1)
-    tb.read(GOV_STS, value, mask)
-    drain(tb)
+    next_limits = {0: 4, 1: 3}
+    batch(limits, "limits 0 and 6", lambda: rewrite_limits(next_limits))
+    batch(next_limits, "limits 4 and 3", lambda: hyst_and_clear(next_limits))
     batch({s: 8 for s in own}, "no step")
     tb.end()
 

@@ -311,7 +311,7 @@ endef
 # Code-table writes and readback, refused accesses, codes configured per bank,
 # commits against paused frames, a code rewritten beside frames of the other
 # bank, bank references after every error kind, every core but one parked,
-# and governor limits pinned by a step that is never left
+# and statistics of batches under a governor limit held by filler frames
 # (dv/top/tests_prog.py). They run outside CI.
 TOPTB_PROG16_TESTS := prog_ct_errs prog_wsel_switch prog_cfg_bank prog_commit_pend prog_code_swap \
   prog_ref_leak prog_park_one prog_gov_pin
