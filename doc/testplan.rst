@@ -677,8 +677,9 @@ gov_overload        Every port at the overload point. At least one frame of
 gov_inflight        TRX only, because an RX2 port fills the slots too slowly
                     to keep a frame waiting. Every core slot and every load
                     stage takes a frame of random LLRs (early termination off,
-                    MAX_ITER 8) and one more frame waits for a slot. A GOV_THR
-                    write then enables step 0 with a threshold of 1, limit 2
+                    MAX_ITER 8) and one more frame waits for a slot. Every
+                    core is parked, so that frame stays in the buffer and the
+                    step is not left. A GOV_THR write then enables step 0 with a threshold of 1, limit 2
                     and then 5, earlier by the time the staged frames take to
                     arrive. GOV_STS must show the limit, and each frame whose
                     stopping point is clear from its timing (within 24 cycles

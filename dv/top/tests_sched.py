@@ -170,9 +170,10 @@ def t_gov_inflight(tb):
     """A limit lowered by a GOV_THR write reaches frames already in the cores.
 
     Every core slot and load stage takes a frame of random LLRs (early
-    termination off, MAX_ITER 8) and one more frame waits in the buffer. The step
-    is then enabled with a threshold of 1. A frame whose stopping point is
-    clear from its timing must stop exactly there.
+    termination off, MAX_ITER 8) and one more frame waits in the buffer. Every
+    core is parked, so the waiting frame stays, and the step is then enabled
+    with a threshold of 1. A frame whose stopping point is clear from its
+    timing must stop exactly there.
     """
     # An RX2 port fills the slots too slowly to keep a frame waiting
     assert tb.build == "trx"
@@ -205,8 +206,12 @@ def t_gov_inflight(tb):
             tb.frame(0, 0, "random")
         tb.release(0)
         tb.wait_sent(0)
+
+        # Parked cores keep the waiting frame in the buffer, because an empty
+        # buffer would leave the step before the later slots reach a boundary
+        tb.write(CORE_PARK, all_cores(tb))
         tb.write(GOV_LIM[0], gov_lim(l0=limit))
-        tb.idle(idle - 2)
+        tb.idle(idle - 4)
         tb.write(GOV_THR[0], gov_thr(1))
         tb.idle(4)
         tb.read(GOV_STS, limit, 0xF)
@@ -214,6 +219,7 @@ def t_gov_inflight(tb):
         tb.write(GOV_THR[0], 0)
         tb.idle(4)
         tb.read(GOV_STS, 8, 0xF)
+        tb.write(CORE_PARK, 0)
         tb.wait_out(0, 60000)
     tb.cmd(f"FIG frames_checked_at_exact_boundary {checked}")
     tb.end()

@@ -144,7 +144,7 @@ figure names the make target that measured it.
 | `.ci/run` within half an hour | 29 min 40 s and 226.8 CPU minutes on eight CPUs with `btn_fh` added. Missed on three CPUs, 42 min 47 s for the released tree without `btn_fh` | `.ci/run` |
 | 2.5 ns for the core at Z = 64 (ASAP7 slow corner) | Worst slack 653.1 ps before placement | `make synth` |
 | 2.5 ns for the tops at Z = 64 | Worst slack 369.7 ps (`btn_trx`), 760.0 ps (`btn_rx2`) before placement | `make synth` |
-| 2.5 ns for each unit at Z = 64 | Worst slack 121.3 ps (LLR buffer, RX2) at the least, before placement. Registers 465.9 ps, encoder 396.7 ps, ingress 460.8 ps, code table 765.0 ps, dispatcher 791.1 ps, ROB 833.4 ps, statistics 961.7 ps, governor 1,138.5 ps (worst build of each) | `make synth-units` |
+| 2.5 ns for each unit at Z = 64 | Worst slack 121.3 ps (LLR buffer, RX2) at the least, before placement. Registers 465.9 ps, encoder 396.7 ps, ingress 460.8 ps, code table 765.0 ps, dispatcher 791.1 ps, ROB 833.4 ps, statistics 961.7 ps, governor 1,013.3 ps (worst build of each) | `make synth-units` |
 | Every net routed, no DRC violation, no negative setup or hold slack (unit by unit at Z = 16, ASAP7 WC and BC) | 34 of 34 runs passed, with every net routed, 0 router DRC violations and no negative slack at either corner | `make pnr` |
 | Every control output known when reset ends (gate level, TRX top with two cores at Z = 4) | Known on each of the 64 cycles after reset | `make gl-reset` |
 | `rates` passes on the gate-level netlist | Passed: 40 frames, ROB peak 25 and LLR buffer peak 16, as on the RTL | `make gl-test` |
@@ -265,6 +265,15 @@ Other weaknesses:
   two-state.
 - The core testbench's check that a lowered limit is obeyed at the next
   iteration boundary assumes one layer every four cycles.
+- Every governor step is left once the stream's buffer is empty, so a
+  top-level test can hold a lowered limit only while frames wait.
+  `prog_gov_pin` keeps its batches under the limit with filler frames, about
+  three times as many as its runs needed at Z = 16. It fails, and never
+  passes falsely, if the fillers run out early. `gov_inflight` parks every
+  core to keep its waiting frame in the buffer.
+- A layer order that names a row twice is accepted and decoded with check
+  messages per layer position, but the Python model refuses such an order,
+  so no test decodes one.
 - Mutant row 34, a reset value in the statistics unit, is waived. eqy cannot
   prove a changed reset value, so the argument that it cannot be seen is
   written in [doc/mutants.rst](doc/mutants.rst) and no tool checks it.
