@@ -340,14 +340,18 @@ Layout results
 Every run below was made with ``make pnr-unit-<run>`` (one step of
 ``make pnr``) at Z = 16. The figures come from ``syn/pnr/report.tcl`` and the
 run's time file. Slack is the worst over all paths at the corner, in ps.
-Every row was laid out from the released RTL, and all 34 runs pass with
-every net routed, no router DRC violation and no negative slack at WC or BC.
+Every row but ``btn_gov`` was laid out from the released RTL, and
+``btn_gov`` from its current RTL, which also leaves a step when the buffer is
+empty. All 34 runs pass with every net routed, no router DRC violation and
+no negative slack at WC or BC.
 
 The run time and peak memory depend on how the runs shared the machine
 (eight cores):
 
-- ``btn_gov``, ``btn_core_turn`` and ``btn_core_map`` ran with four threads
-  and repaired hold to zero, without the 25 ps margin.
+- ``btn_core_turn`` and ``btn_core_map`` ran with four threads and repaired
+  hold to zero, without the 25 ps margin.
+- ``btn_gov`` ran with four threads and the 25 ps margin, alone among the
+  layouts but beside top-level simulator builds and a unit synthesis.
 - ``btn_ctab_bank``, ``btn_ctab_commit``, the four parts of the
   encoder, ``btn_enc_own``, ``btn_core_col``, ``btn_core_channel``,
   ``btn_core_read``, ``btn_core_lane``, ``btn_cnu_check``, ``btn_cnu_own``,
@@ -398,13 +402,13 @@ same config, and its time is given up to placement and from CTS on.
      - Run time, peak memory
      - Result
    * - ``btn_gov``
-     - 564
+     - 637
      - 0
-     - 46 %
-     - 1,255.4 / 73.4
-     - 1,639.6 / 0.3
+     - 45.9 %
+     - 1,186.3 / 62.3
+     - 1,595.9 / 23.3
      - 0
-     - 5 min 3 s, 1.3 GB
+     - 4 min 5 s, 1.3 GB
      - passed
    * - ``btn_csr``, die 90 um square
      - 11,221
@@ -705,8 +709,8 @@ same config, and its time is given up to placement and from CTS on.
      - 1 h 59 min 28 s, of which detailed routing was held stopped for 15 min 36 s while memory was short, 12.5 GB on two threads
      - passed
 
-The closest hold slack at BC is 0.3 ps (``btn_gov``, repaired to zero), and
-2.6 ps among the runs with the margin (``btn_core_own``). The margin is met
+The closest hold slack at BC is 1.9 ps (``btn_core_turn``, repaired to
+zero), and 2.6 ps among the runs with the margin (``btn_core_own``). The margin is met
 on the global route estimate, and the routed parasitics can take part of it
 back.
 
@@ -795,16 +799,16 @@ the Z = 16 lists of both builds pass in ``make toptb-test``.
        RAM banks share 6 of them)
      - 65,134
      - 247,518 per core
-     - 46 s, 0.23 GB
+     - 48 s, 0.23 GB
    * - ``btn_trx`` at Z = 4 less its two cores
      - 36
-     - 155,579 and 19 macros
-     - 228,355 and 45 macros
-     - 1 min 56 s, 0.42 GB
+     - 156,316 and 19 macros
+     - 229,845 and 45 macros
+     - 2 min 20 s, 0.42 GB
 
-The whole top holds 723,391 cells and 45 macros in 46 distinct modules below
-the top. The synthesis times were taken beside layout runs, simulations and
-a CI run, at a load of 7 to 19 on eight cores.
+The whole top holds 724,881 cells and 45 macros in 46 distinct modules below
+the top. The synthesis times were taken beside top-level simulations and
+their Verilator builds, at a load of 7 to 9 on eight cores.
 
 Results
 ~~~~~~~
@@ -818,12 +822,12 @@ Results
    * - Reset from X, whole TRX top with two cores at Z = 4, Icarus
      - passed. TVALID, TREADY, PREADY, PSLVERR and the interrupt were known
        on each of the 64 cycles after reset, with both TREADY high and the
-       rest low. Build 55 s at 7.0 GB, run 1 min 5 s at 2.9 GB
+       rest low. Build 1 min 12 s at 6.7 GB, run 1 min 12 s at 2.7 GB
      - ``make gl-reset``
    * - ``rates`` on the whole TRX top with two cores at Z = 4, Verilator
      - passed, with the same stimulus (40 frames), ROB peak (25) and LLR
-       buffer peak (16) as on the RTL. Build from a clean directory 10 min
-       19 s at 3.5 GB at most: plan 31 s at 3.5 GB, the blocks and the top
-       7 min 52 s at 2.3 GB, C++ compile at -j3 1 min 55 s. The test took
-       15 s
+       buffer peak (16) as on the RTL. Build from a clean directory 14 min
+       7 s at 3.4 GB at most: plan 49 s at 3.4 GB, the blocks and the top
+       10 min 55 s at 2.2 GB, C++ compile at -j3 2 min 23 s. The test took
+       21 s
      - ``make gl-test``
