@@ -1073,7 +1073,7 @@ CI cost
 coverage) on a clean clone with an empty HOME. The requirements aim at half
 an hour with every check kept, and the aim is missed. The top-level suite is
 about half of the CPU time and the mutants about a quarter. The top-level
-part is the Verilator builds of five configurations and the 179 runs of
+part is the Verilator builds of five configurations and the 181 runs of
 ``toptb-test``. ``make ci`` starts the longest chains first (the Z = 64
 top-level builds and their runs, then the mutant baselines and their rows),
 and the short checks fill the gaps. We found no setting that shortens the two
@@ -1088,10 +1088,11 @@ large parts without weakening a check.
      - Wall time
      - CPU time
    * - 8
-     - The tree with ``btn_fh``, ``make ci`` at -j8 on a clean clone with an
-       empty HOME and no other load
-     - 29 min 40 s
-     - 226.8 min (13,041 s user, 566 s system)
+     - The current tree, ``make ci`` at -j8 on a clean clone with an empty
+       HOME, beside ``make synth`` on three threads at a load average of 12
+       to 15
+     - 18 min 32 s
+     - 129.7 min (7,251 s user, 531 s system), peak 1.8 GB
    * - 3
      - The released tree. ``taskset -c 5,6,7``, so ``make ci`` at -j3,
        beside up to three layout runs, the long top-level simulations and

@@ -141,7 +141,7 @@ figure names the make target that measured it.
 | Every proof decided and proved | 26 of 26 proved (21 of the released builds, 5 of `btn_fh`) | `make formal` |
 | 90% of lines and of branches, every cover point | 603 of 603 line points, 826 of 826 branch points, 29 of 29 cover points | `make coverage` |
 | Every mutant caught, proved equivalent or waived with a reason | 44 of 46 caught, row 25 proved equivalent, row 34 waived | `make mutants` |
-| `.ci/run` within half an hour | 29 min 40 s and 226.8 CPU minutes on eight CPUs with `btn_fh` added. Missed on three CPUs, 42 min 47 s for the released tree without `btn_fh` | `.ci/run` |
+| `.ci/run` within half an hour | 18 min 32 s and 129.7 CPU minutes on eight CPUs, beside a synthesis run on three threads. Missed on three CPUs, 42 min 47 s for the released tree without `btn_fh` | `.ci/run` |
 | 2.5 ns for the core at Z = 64 (ASAP7 slow corner) | Worst slack 653.1 ps before placement | `make synth` |
 | 2.5 ns for the tops at Z = 64 | Worst slack 369.7 ps (`btn_trx`), 760.0 ps (`btn_rx2`) before placement | `make synth` |
 | 2.5 ns for each unit at Z = 64 | Worst slack 121.3 ps (LLR buffer, RX2) at the least, before placement. Registers 465.9 ps, encoder 396.7 ps, ingress 460.8 ps, code table 765.0 ps, dispatcher 791.1 ps, ROB 833.4 ps, statistics 961.7 ps, governor 1,013.3 ps (worst build of each) | `make synth-units` |
@@ -202,8 +202,8 @@ Limits of the checks:
 
 Targets missed or not measured:
 
-- `.ci/run` misses the half-hour aim on three CPUs, and took 29 min 40 s on
-  eight with `btn_fh` added. Most of its time is the top-level suite
+- `.ci/run` misses the half-hour aim on three CPUs, and took 18 min 32 s on
+  eight. Most of its time is the top-level suite
   (Verilator builds of five configurations and about 180 runs) and the mutant
   builds, and no setting was found that shortens them without weakening a
   check. `btn_fh` has not been timed on three CPUs.
