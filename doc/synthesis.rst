@@ -221,14 +221,12 @@ core.
 Results
 -------
 
-The rows come from the steps of ``make synth`` on the released RTL
-(``make synth-units``, ``sh syn/core/run.sh 64 4 FOLDER`` and
-``sh syn/top/run.sh BUILD 64 8 FOLDER UNITS CORE``), started one by one in
-the Makefile's order so that each linked timing run could wait for free
-memory. The unit netlists of ``btn_rob`` and ``btn_ctab`` came from a run of
-the same steps an hour earlier on the same RTL. The machine was shared with
-layout runs, simulations and a CI run (load averages of 7 to 19 on eight
-cores), so run times are those of a loaded machine.
+The rows come from one run of ``make synth`` on the current RTL. It calls
+``make synth-units``, ``sh syn/core/run.sh 64 4 FOLDER`` and
+``sh syn/top/run.sh BUILD 64 8 FOLDER UNITS CORE`` in turn, and took
+50 min 23 s in all. The machine was shared with a CI run and top-level
+simulations (load averages of about 7 to 15 on eight cores), so run times
+are those of a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -246,24 +244,24 @@ cores), so run times are those of a loaded machine.
      - 2,463,527
      - 24
      - 341,058.1 um\ :sup:`2`
-     - 59 s, 0.7 GB (own logic)
-     - 6 min 9 s, 8.3 GB
+     - 1 min 18 s, 0.7 GB (own logic)
+     - 7 min 35 s, 8.3 GB
      - ``make synth``
    * - ``btn_trx`` at Z = 64
      - 369.7 ps
-     - 568,496 (8 core models)
+     - 564,368 (8 core models)
      - 172, and 24 in each core
-     - 2,859,336.3 um\ :sup:`2` with the cores
-     - 24 s, 0.2 GB (glue)
-     - 1 min 5 s, 2.3 GB
+     - 2,859,101.3 um\ :sup:`2` with the cores
+     - 34 s, 0.2 GB (glue)
+     - 1 min 21 s, 2.2 GB
      - ``make synth``
    * - ``btn_rx2`` at Z = 64
-     - 760.0 ps
-     - 554,032 (8 core models)
+     - 770.9 ps
+     - 546,899 (8 core models)
      - 164, and 24 in each core
-     - 2,857,395.9 um\ :sup:`2` with the cores
-     - 24 s, 0.2 GB (glue)
-     - 55 s, 2.1 GB
+     - 2,856,998.6 um\ :sup:`2` with the cores
+     - 55 s, 0.2 GB (glue)
+     - 1 min 1 s, 2.1 GB
      - ``make synth``
 
 The core is one netlist of its own logic (92,456 cells) and eight module
@@ -283,53 +281,53 @@ variants, each mapped once:
      - 1,645
      - 227.9
      - 1,672.9 ps
-     - 7 s
+     - 9 s
    * - ``btn_core_col``
      - 40
      - 17,733
      - 2,404.1
      - 1,203.0 ps
-     - 17 s
+     - 24 s
    * - ``btn_core_channel``
      - 36
      - 1,692
      - 238.3
      - 1,733.8 ps
-     - 16 s
+     - 10 s
    * - ``btn_core_read``
      - 32
      - 12,895
      - 1,482.3
      - 1,142.2 ps
-     - 12 s
+     - 14 s
    * - ``btn_core_lane``
      - 32
      - 25,903
      - 3,048.6
      - 673.1 ps
-     - 33 s
+     - 46 s
    * - ``btn_cnu_check``
      - 64
      - 3,396
      - 350.4
      - 1,221.9 ps
-     - 9 s
+     - 13 s
    * - ``btn_core_map``
      - 1
      - 5,453
      - 581.3
      - 567.5 ps
-     - 18 s
+     - 25 s
    * - ``btn_core_unload``
      - 1
      - 70,952
      - 8,760.7
      - 975.8 ps
-     - 33 s
+     - 49 s
 
 Each module run took at most 0.6 GB, and its timing run alone at most
-0.4 GB. With the area script the whole core maps in about 5 minutes of
-synthesis (59 s of it for the core's own logic). The timing run of the
+0.4 GB. With the area script the whole core maps in 4 min 28 s of synthesis
+(1 min 18 s of it for the core's own logic). The timing run of the
 linked core holds 6.8 GB once the design is linked and timed, and reached
 8.3 GB.
 
@@ -341,36 +339,34 @@ the check-message banks. The stages have P0 879.5 ps, P1 715.8 ps, P2
 control 994.3 ps (lane flips into ``state_r``) and the unload 975.8 ps. The
 paths into the check-message banks have 1,109.8 ps.
 
-The top is linked from 21,079 cells of glue, the unit netlists and eight
-core models. The LLR buffer registers its even and odd read addresses and
-read enables next to its tiles, and the dispatcher gives it each read one
-cycle ahead (the next value of its read registers). Every read then happens
-in the cycle it would without the registers, and the load data, the free and
-every port cycle keep their timing. Each read address bit comes from one
-``DFFHQx4`` that drives the 40 tiles directly and arrives at 424.1 ps
-(2,025.9 ps of slack in both tops). Formed from the dispatcher's read slot
-through the buffer's address arithmetic, the read address had no buffer tree
-into the 40 tiles, and ``btn_trx`` missed the clock by 107.1 ps. The worst
-path of both tops is the write address from the ingress:
+The top is linked from 21,096 cells of glue in TRX (21,097 in RX2), the
+unit netlists and eight core models. The LLR buffer registers its even and
+odd read addresses and read enables next to its tiles, and the dispatcher
+gives it each read one cycle ahead (the next value of its read registers).
+Every read then happens in the cycle it would without the registers, and the
+load data, the free and every port cycle keep their timing. Each read
+address bit comes from one ``DFFHQx4`` that drives the 40 tiles directly and
+arrives at 424.1 ps (2,025.9 ps of slack in both tops). Formed from the
+dispatcher's read slot through the buffer's address arithmetic, the read
+address had no buffer tree into the 40 tiles, and ``btn_trx`` missed the
+clock by 107.1 ps. The worst path of both tops is the write address from the
+ingress:
 
 - ``btn_trx``, 369.7 ps: ``o_wr_slot[3]`` of the ingress drives 44 loads
   (427.4 ps), and one ``AOI21x1`` drives bit 5 of the even write address
   into the 40 tiles (1,442.7 ps).
-- ``btn_rx2``, 760.0 ps: the write valid of port 0 passes the grant and a
+- ``btn_rx2``, 770.9 ps: the write valid of port 0 passes the grant and a
   buffer chain, and one ``AO21x1`` drives bit 0 of the odd write address
   into the 40 tiles (1,309.3 ps).
 
 These nets get their buffer trees only at placement, which has not
-been run at Z = 64. The worst hold path, from the ingress word into the
-tiles, has 54.9 ps in TRX and 55.4 ps in RX2 with ideal clocks.
+been run at Z = 64. With ideal clocks the worst hold path has 54.9 ps in
+TRX, from the ingress word into the tiles, and 55.4 ps in RX2, from the word
+register of the statistics frame counters into their tiles.
 
 The unit runs of ``make synth-units`` at Z = 64 use the parameters of the
-top instances. The sections below also give runs of some units on their own
-with their default parameters. Those of ``btn_rob``, ``btn_ctab`` and
-``btn_csr`` were made before the last changes to these units (the ROB's
-egress read, the code table's mask module, and the register block's reset
-handling and VERSION register), and this table gives their figures on the
-released RTL.
+top instances. The sections below take their figures from the same runs and
+describe the worst paths of each unit.
 
 .. list-table::
    :header-rows: 1
@@ -385,51 +381,51 @@ released RTL.
      - Peak memory
    * - ``btn_gov``
      - both
-     - 1,138.5 ps
-     - 466
+     - 1,013.3 ps
+     - 524
      - 0
-     - 53.3
-     - 6 s
+     - 60.0
+     - 10 s
      - 0.2 GB
    * - ``btn_ctab``
      - both
-     - 765.0 ps
-     - 102,963
+     - 593.1 ps
+     - 102,286
      - 12
-     - 30,499.7
-     - 4 min 7 s
+     - 30,498.3
+     - 4 min 36 s
      - 0.4 GB
    * - ``btn_csr``
      - TRX
-     - 465.9 ps
-     - 8,627
+     - 526.6 ps
+     - 8,657
      - 0
-     - 1,066.0
-     - 18 s
+     - 1,069.4
+     - 25 s
      - 0.2 GB
    * - ``btn_csr``
      - RX2
-     - 523.5 ps
-     - 8,794
+     - 537.2 ps
+     - 8,561
      - 0
-     - 1,090.0
+     - 1,058.8
      - 21 s
      - 0.2 GB
    * - ``btn_disp``
      - TRX
-     - 857.0 ps
-     - 23,839
+     - 868.1 ps
+     - 23,828
      - 0
-     - 3,952.2
+     - 3,956.0
      - 14 s
      - 0.2 GB
    * - ``btn_disp``
      - RX2
-     - 791.1 ps
-     - 27,068
+     - 828.7 ps
+     - 27,166
      - 0
-     - 4,303.3
-     - 20 s
+     - 4,317.0
+     - 24 s
      - 0.2 GB
    * - ``btn_enc``
      - TRX
@@ -437,82 +433,82 @@ released RTL.
      - 168,456
      - 8
      - 21,316.8
-     - 3 min 44 s
+     - 5 min 10 s
      - 0.6 GB
    * - ``btn_ing``
      - TRX
-     - 460.8 ps
-     - 149,933
+     - 471.0 ps
+     - 144,614
      - 0
-     - 20,936.2
-     - 2 min 6 s
+     - 20,465.9
+     - 3 min 55 s
      - 0.5 GB
    * - ``btn_ing``
      - RX2, stream 0
-     - 477.0 ps
-     - 146,343
+     - 507.4 ps
+     - 141,777
      - 0
-     - 19,545.0
-     - 1 min 52 s
+     - 19,245.7
+     - 2 min 14 s
      - 0.5 GB
    * - ``btn_ing``
      - RX2, stream 1
-     - 476.5 ps
-     - 146,344
+     - 496.5 ps
+     - 142,984
      - 0
-     - 19,546.2
-     - 2 min 1 s
+     - 19,227.3
+     - 2 min 9 s
      - 0.5 GB
    * - ``btn_lbuf``
      - TRX
      - 232.5 ps
-     - 6,178
+     - 7,619
      - 80
-     - 19,170.5
-     - 10 s
+     - 19,364.4
+     - 16 s
      - 0.2 GB
    * - ``btn_lbuf``
      - RX2
-     - 121.3 ps
-     - 12,587
+     - 130.0 ps
+     - 14,007
      - 80
-     - 19,724.1
-     - 14 s
+     - 19,914.8
+     - 18 s
      - 0.2 GB
    * - ``btn_rob``
      - TRX
-     - 833.4 ps
-     - 61,388
+     - 796.9 ps
+     - 61,495
      - 48
-     - 21,122.0
-     - 1 min 18 s
+     - 21,130.3
+     - 3 min 9 s
      - 0.3 GB
    * - ``btn_rob``
      - RX2
-     - 837.5 ps
-     - 61,437
+     - 781.5 ps
+     - 61,399
      - 48
-     - 21,229.0
-     - 1 min 15 s
+     - 21,265.1
+     - 1 min 51 s
      - 0.3 GB
    * - ``btn_stat``
      - TRX
-     - 961.7 ps
-     - 25,559
+     - 899.3 ps
+     - 25,802
      - 24
-     - 9,054.9
-     - 38 s
+     - 9,075.4
+     - 1 min 47 s
      - 0.2 GB
    * - ``btn_stat``
      - RX2
-     - 961.7 ps
-     - 26,942
+     - 897.2 ps
+     - 27,107
      - 24
-     - 9,240.4
-     - 36 s
+     - 9,246.8
+     - 48 s
      - 0.2 GB
 
-The timing run of a unit alone took at most 25 s and 0.8 GB.
+The timing run of a unit alone took at most 1 min 20 s and 0.8 GB.
 
 Governor, ingress and LLR buffer
 --------------------------------
@@ -521,8 +517,9 @@ Governor, ingress and LLR buffer
 Z = 64 and the same constraints as the other units. The ingress run contains
 ``btn_ing_align``, ``btn_ing_shift`` and ``btn_mcs_lookup``, and the buffer
 run contains ``btn_lbuf_fifo`` and the 1R1W wrapper on its macros. The
-table comes from these commands, run one after another with ``FLOW_HOME``
-set as in the top Makefile:
+table comes from the unit runs of ``make synth``, with the parameters of the
+instances in each top. With ``FLOW_HOME`` set as in the top Makefile, a unit
+can be run alone with its default parameters:
 
 .. code-block:: sh
 
@@ -532,11 +529,12 @@ set as in the top Makefile:
    sh syn/units/run.sh btn_lbuf 64 0 FOLDER
    sh syn/units/run.sh btn_ing 64 0 FOLDER
 
-None of the three has a ``BUILD`` parameter. ``syn/units/config.mk`` turns
-the build argument into the parameters that ``btn_top`` gives them. In RX2
-an ingress port carries 4 x Z lanes and the LLR buffer has two write ports.
-In TRX it is 8 x Z lanes and one port. The governor has no parameters, so it
-is run once.
+None of the three has a ``BUILD`` parameter. For a run alone,
+``syn/units/config.mk`` turns the build argument into the parameters that
+``btn_top`` gives them. In RX2 an ingress port carries 4 x Z lanes and the
+LLR buffer has two write ports. In TRX it is 8 x Z lanes and one port. The
+governor has no parameters, so it is run once. The two ingress ports of RX2
+get one run each because ``PORT_STREAM`` differs.
 
 Each bank of the LLR buffer maps to 40 ``fakeregfile_64x64`` tiles, which
 gives 80 macros. The area includes them at 229.3 um2 each. The ingress and
@@ -557,60 +555,72 @@ loaded with other jobs.
      - Peak memory
    * - ``btn_gov``
      - both
-     - 1,138.5 ps
+     - 1,013.3 ps
      - 0
-     - 466
-     - 53.3
+     - 524
+     - 60.0
      - 0
      - 10 s
      - 0.2 GB
    * - ``btn_ing``
-     - RX2
-     - 477.0 ps
+     - RX2, stream 0
+     - 507.4 ps
      - 0
-     - 146,343
-     - 19,545.0
+     - 141,777
+     - 19,245.7
      - 0
-     - 14 min 36 s
+     - 2 min 14 s
+     - 0.5 GB
+   * - ``btn_ing``
+     - RX2, stream 1
+     - 496.5 ps
+     - 0
+     - 142,984
+     - 19,227.3
+     - 0
+     - 2 min 9 s
      - 0.5 GB
    * - ``btn_ing``
      - TRX
-     - 460.8 ps
+     - 471.0 ps
      - 0
-     - 149,933
-     - 20,936.2
+     - 144,614
+     - 20,465.9
      - 0
-     - 16 min 22 s
-     - 0.6 GB
+     - 3 min 55 s
+     - 0.5 GB
    * - ``btn_lbuf``
      - RX2
-     - 121.3 ps
+     - 130.0 ps
      - 0
-     - 12,587
-     - 19,724.1
+     - 14,007
+     - 19,914.8
      - 80
-     - 16 s
+     - 18 s
      - 0.2 GB
    * - ``btn_lbuf``
      - TRX
      - 232.5 ps
      - 0
-     - 6,178
-     - 19,170.5
+     - 7,619
+     - 19,364.4
      - 80
-     - 11 s
+     - 16 s
      - 0.2 GB
 
 The worst paths of the governor and the ingress start at inputs with 750 ps
 of external delay:
 
-- In ``btn_gov`` it runs from ``i_occupancy`` through the step compares into
-  ``limit_r``. The worst register path, from ``entered_r`` to ``limit_r``,
-  has 1,911.4 ps.
+- In ``btn_gov`` it runs from a threshold of ``i_cfg`` through the step
+  compares into ``limit_r``, with the path from ``i_occupancy`` 3.6 ps
+  behind. The worst register path, from ``entered_r`` to ``limit_r``, has
+  1,857.9 ps.
 - In ``btn_ing`` it runs from ``i_llr_tuser`` through the MCS map and the
   code check of ``btn_mcs_lookup`` to the output ``o_ref_inc``, in both
-  builds. The worst register path ends in ``fifo_err_r`` with 1,725.6 ps in
-  RX2 and 1,722.4 ps in TRX, from ``state_r``.
+  builds. In TRX the worst register path runs from ``state_r`` into
+  ``fifo_err_r`` with 1,687.5 ps. In RX2 it runs from ``beat_r`` into
+  ``fifo_err_r`` with 1,778.1 ps on port 1, and on port 0 from the shift
+  amount of ``btn_ing_shift`` into the output word with 1,800.6 ps.
 
 The LLR buffer forms the even and odd write addresses of each port ahead of
 the grant, so the grant only selects one of them. Formed behind the grant,
@@ -629,8 +639,9 @@ their mapping.
 Dispatcher and ROB
 ------------------
 
-``btn_disp`` and ``btn_rob`` were run with the unit flow at Z = 64, one
-after the other, with ``FLOW_HOME`` set as in the top Makefile:
+``btn_disp`` and ``btn_rob`` are run with the unit flow at Z = 64. The
+table comes from the unit runs of ``make synth``. With ``FLOW_HOME`` set as
+in the top Makefile, each can be run alone with its default parameters:
 
 .. code-block:: sh
 
@@ -654,64 +665,62 @@ tiles, and the area includes them.
      - Peak memory
    * - ``btn_disp``
      - RX2
-     - 791.1 ps
+     - 828.7 ps
      - 0
-     - 27,068
-     - 4,303.3
+     - 27,166
+     - 4,317.0
      - 0
-     - 22 s
+     - 24 s
      - 0.2 GB
    * - ``btn_rob``
      - TRX
-     - 834.8 ps
+     - 796.9 ps
      - 0
-     - 61,353
-     - 21,114.8
+     - 61,495
+     - 21,130.3
      - 48
-     - 4 min 57 s
+     - 3 min 9 s
      - 0.3 GB
 
 The worst paths of both start at inputs with 750 ps of external delay and
 end at outputs: the FIFO head valid to ``o_head_pop`` in ``btn_disp``, and
 the reset to ``o_out_tvalid`` in ``btn_rob``. In ``btn_disp`` the worst
-register path is the free-unit sum, which arrives at 986.2 ps, and the core
-choice tree, from the key registers to the candidate, arrives at 964.4 ps.
-In ``btn_rob`` the worst register path, from the read flag of the egress
-buffer to the result RAMs, arrives at 895.9 ps. The ``btn_rob`` row was
-made before the egress read was held while the read register holds a beat.
-On the released RTL the ROB has 833.4 ps (TRX) and 837.5 ps (RX2) with the
-top's parameters, still from the reset to ``o_out_tvalid``.
+register path is the core choice tree, from the key registers to the
+candidate, which arrives at 1,012.1 ps, and the free-unit sum arrives at
+979.1 ps. In ``btn_rob`` the worst register path, from the valid of the read
+return (``side_valid_r``) to the read enables of the result RAMs, arrives at
+866.9 ps. In the other build the dispatcher has 868.1 ps (TRX) and the ROB
+781.5 ps (RX2), on the same paths between the pins.
 
 Code table
 ----------
 
-``btn_ctab`` was run with the unit flow at Z = 64, RX2, with its RAMs on
-their macros::
+``btn_ctab`` is run with the unit flow at Z = 64, with its RAMs on their
+macros. Its parameters are equal in both builds, so ``make synth`` runs it
+once. Alone, it is run with::
 
    sh syn/units/run.sh btn_ctab 64 1 FOLDER
 
-It meets the clock with 825.1 ps of slack (1,516.6 ps on the worst register
-path), in 102,465 cells, 12 macros and 30,543.1 um\ :sup:`2`. Synthesis took
-19 min 5 s with 0.4 GB on a machine loaded with other jobs. The worst path
-runs from ``i_in_frame`` to ``o_commit_landed``, and the worst register path
-from ``open_r`` to the encoder copy's macros. A read of the decoder copy
-reaches ``o_row_rd_rows`` with 1,475.4 ps. This run was made before the
-block masks moved into ``btn_ctab_mask``. On the released RTL the code
-table meets the clock with 765.0 ps in 102,963 cells and
-30,499.7 um\ :sup:`2` (``make synth-units``), and its worst path runs from
-``i_reg_addr[11]`` into a macro of the encoder copy.
+It meets the clock with 593.1 ps of slack (1,525.6 ps on the worst register
+path), in 102,286 cells, 12 macros and 30,498.3 um\ :sup:`2`. Synthesis took
+4 min 36 s with 0.4 GB. The worst path runs from ``i_reg_wdata[0]``, which
+picks the bank of a CT_WSEL write, through its busy check to
+``o_bank_open``. The path from ``i_in_frame`` to ``o_commit_landed`` follows
+with 808.1 ps. The worst register path runs from ``open_r`` into the mask
+registers of ``btn_ctab_mask``. A read of the decoder copy reaches
+``o_row_rd_rows`` with 1,475.5 ps.
 
 Ingress cells
 -------------
 
-At Z = 64 the ingress of one port is 149,933 cells with 25,368 flops and
-20,936 um\ :sup:`2` in TRX, and 146,343 cells with 22,330 flops and
-19,545 um\ :sup:`2` in RX2. ASAP7 has no flop with an enable and the flow
-excludes the clock-gating cells, so each flop that holds its value also gets
-a hold multiplexer, mapped as an AND2 and an AO21. Buffers and the datapath
-make up the rest. The datapath holds the lane masking and saturation, the
-funnel shifter, the merge of information and parity LLRs, and the header
-lookup.
+At Z = 64 the ingress of one port is 144,614 cells with 25,400 flops and
+20,466 um\ :sup:`2` in TRX, and 141,777 cells with 22,362 flops and
+19,246 um\ :sup:`2` in RX2 (port 0). ASAP7 has no flop with an enable and
+the flow excludes the clock-gating cells, so each flop that holds its value
+also gets a hold multiplexer, mapped as an AND2 and an AO21. Buffers and the
+datapath make up the rest. The datapath holds the lane masking and
+saturation, the funnel shifter, the merge of information and parity LLRs,
+and the header lookup.
 
 Most flops are word registers of 8 x Z LLRs (2,560 bits at Z = 64), one per
 pipeline stage, because every stage must hold its word while the next one
@@ -764,10 +773,11 @@ which we keep fixed.
 Statistics unit and register block
 -----------------------------------
 
-``btn_stat`` and ``btn_csr`` are run with the unit flow at Z = 64, on their
-own, with the same constraints as the other units, by
-``sh syn/units/run.sh UNIT 64 BUILD FOLDER`` in both builds. The TRX build
-of ``btn_stat`` differs, because stream 1 counts encoded frames and has no
+``btn_stat`` and ``btn_csr`` are run with the unit flow at Z = 64, with the
+same constraints as the other units, in both builds. The table comes from
+the unit runs of ``make synth``. Alone, each is run by
+``sh syn/units/run.sh UNIT 64 BUILD FOLDER``. The TRX build of
+``btn_stat`` differs, because stream 1 counts encoded frames and has no
 window. In ``btn_csr`` the build only changes the ID value.
 
 Each bank of the frame counters (16 entries of twelve 32-bit counters) maps
@@ -787,58 +797,53 @@ in flops. ``btn_csr`` has no RAM.
      - Synthesis time
    * - ``btn_stat``
      - RX2
-     - 961.7 ps
+     - 897.2 ps
      - 0
-     - 26,942
+     - 27,107
      - 24
-     - 1 min 13 s
+     - 48 s
    * - ``btn_stat``
      - TRX
-     - 961.7 ps
+     - 899.3 ps
      - 0
-     - 25,559
+     - 25,802
      - 24
-     - 1 min 9 s
+     - 1 min 47 s
    * - ``btn_csr``
      - RX2
-     - 675.2 ps
+     - 537.2 ps
      - 0
-     - 8,627
+     - 8,561
      - 0
-     - 31 s
+     - 21 s
    * - ``btn_csr``
      - TRX
-     - 676.9 ps
+     - 526.6 ps
      - 0
-     - 8,530
+     - 8,657
      - 0
-     - 31 s
+     - 25 s
 
 Peak memory was 0.2 GB in every run. The worst paths start at inputs that
 carry 750 ps of external delay:
 
 - In ``btn_stat`` it is the stall-cycle count of a port, from TREADY through
   the 32-bit increment into ``stall_count_r``.
-- In ``btn_csr`` it runs from ``i_win_mean`` to ``o_prdata``. This is the
-  read of a transfer taken in reset, which is answered from the registers in
-  its response cycle, so the read multiplexer sits between the pins. The
-  ING_ABORT look-ahead to ``o_abort_next`` follows at 685.6 ps.
-
-The ``btn_csr`` rows were made before the register block dropped an access
-phase cut short by reset and gained the VERSION register. On the released
-RTL, with the top's parameters (``make synth-units``), it has 465.9 ps
-(TRX) and 523.5 ps (RX2), and the worst path runs from ``i_pwdata`` to
-``o_abort_next``. The worst path to ``o_prdata`` has 715.4 ps in TRX and
-668.5 ps in RX2.
+- In ``btn_csr`` it runs from ``i_pwdata`` through the ING_ABORT
+  look-ahead to ``o_abort_next``. The worst path to ``o_prdata`` follows at
+  662.0 ps in RX2 (from ``i_win_mean``) and 705.8 ps in TRX (from
+  ``i_win_count``). This is the read of a transfer taken in reset, which is
+  answered from the registers in its response cycle, so the read multiplexer
+  sits between the pins.
 
 Inside ``btn_stat`` the worst register path is the update stage of the
 frame counters. It compares the addresses of the stages for forwarding,
-selects the old word and adds the increment (1,164.7 ps of slack in RX2 and
-1,321.8 ps in TRX). From a macro output the same stage has 1,491.4 ps. In
-``btn_csr`` the read multiplexer of the setup cycle, from ``i_paddr`` to
-``prdata_r``, has 1,234.5 ps, and the worst register path is the 32-bit
-LEN_ERR counter with 1,889.5 ps. Neither unit needed pipelining. These are
-netlist figures before placement, without wires or fanout buffering.
+selects the old word and adds the increment (1,097.3 ps of slack in RX2 and
+1,248.8 ps in TRX). From a macro output the same stage has 1,409.4 ps in RX2
+and 1,386.3 ps in TRX. In ``btn_csr`` the worst register path is the 32-bit
+LEN_ERR counter with 1,834.7 ps in RX2 and 1,882.3 ps in TRX. Neither unit
+needed pipelining. These are netlist figures before placement, without wires
+or fanout buffering.
 
 Encoder
 -------
@@ -846,13 +851,13 @@ Encoder
 ``btn_enc`` exists only in the TRX build. We run it at Z = 64 with eight
 codes, together with ``btn_enc_in``, ``btn_enc_acc``, ``btn_enc_par``,
 ``btn_enc_out`` and ``btn_mcs_lookup``, with the same constraints as the
-other units. The figures below come from this command::
+other units. The figures below come from its unit run in ``make synth``,
+in the TRX build. Alone, it is run with::
 
    sh syn/units/run.sh btn_enc 64 0 FOLDER
 
-``make synth-units`` runs it in the TRX build. The encoder has no build
-parameter, so the build argument of ``syn/units/run.sh`` has no effect on
-it.
+The encoder has no build parameter, so the build argument of
+``syn/units/run.sh`` has no effect on it.
 
 The information words between the row sums and the output (32 x 512 bits)
 are held in ``btn_ram_1r1w`` on eight ``fakeregfile_64x64`` tiles. The
@@ -880,7 +885,7 @@ refuses. The unit configuration raises ``SYNTH_MEMORY_MAX_BITS`` to 5,120 for
      - 168,456
      - 21,316.8 um\ :sup:`2`
      - 8
-     - 7 min 20 s
+     - 5 min 10 s
      - 0.6 GB
 
 The area includes the eight macros (1,834.6 um\ :sup:`2`), and 14,478 of the

@@ -143,8 +143,8 @@ figure names the make target that measured it.
 | Every mutant caught, proved equivalent or waived with a reason | 44 of 46 caught, row 25 proved equivalent, row 34 waived | `make mutants` |
 | `.ci/run` within half an hour | 18 min 32 s and 129.7 CPU minutes on eight CPUs, beside a synthesis run on three threads. Missed on three CPUs, 42 min 47 s for the released tree without `btn_fh` | `.ci/run` |
 | 2.5 ns for the core at Z = 64 (ASAP7 slow corner) | Worst slack 653.1 ps before placement | `make synth` |
-| 2.5 ns for the tops at Z = 64 | Worst slack 369.7 ps (`btn_trx`), 760.0 ps (`btn_rx2`) before placement | `make synth` |
-| 2.5 ns for each unit at Z = 64 | Worst slack 121.3 ps (LLR buffer, RX2) at the least, before placement. Registers 465.9 ps, encoder 396.7 ps, ingress 460.8 ps, code table 765.0 ps, dispatcher 791.1 ps, ROB 833.4 ps, statistics 961.7 ps, governor 1,013.3 ps (worst build of each) | `make synth-units` |
+| 2.5 ns for the tops at Z = 64 | Worst slack 369.7 ps (`btn_trx`), 770.9 ps (`btn_rx2`) before placement | `make synth` |
+| 2.5 ns for each unit at Z = 64 | Worst slack 130.0 ps (LLR buffer, RX2) at the least, before placement. Registers 526.6 ps, encoder 396.7 ps, ingress 471.0 ps, code table 593.1 ps, dispatcher 828.7 ps, ROB 781.5 ps, statistics 897.2 ps, governor 1,013.3 ps (worst build of each) | `make synth-units` |
 | Every net routed, no DRC violation, no negative setup or hold slack (unit by unit at Z = 16, ASAP7 WC and BC) | 34 of 34 runs passed, with every net routed, 0 router DRC violations and no negative slack at either corner | `make pnr` |
 | Every control output known when reset ends (gate level, TRX top with two cores at Z = 4) | Known on each of the 64 cycles after reset | `make gl-reset` |
 | `rates` passes on the gate-level netlist | Passed: 40 frames, ROB peak 25 and LLR buffer peak 16, as on the RTL | `make gl-test` |
