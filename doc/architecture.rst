@@ -282,10 +282,10 @@ stream's occupancy is at least the step's threshold and the dispatcher
 reports ``o_core_wait`` for the stream, and it is cleared when the occupancy
 is 0 or the occupancy plus the hysteresis falls below the threshold. The
 empty-buffer term lets a step whose threshold is at or below the hysteresis
-be left. A threshold of 0 clears the flag. The limit is the smallest limit of the set flags, or 8, and it is
-registered from the flags' next state, so an occupancy change shows at
-``o_limit`` one cycle later. Every core reads the limit of the slot's stream
-in the P4 cycle of an iteration's last layer.
+be left. A threshold of 0 clears the flag. The limit is the smallest limit
+of the set flags, or 8, and it is registered from the flags' next state, so
+an occupancy change shows at ``o_limit`` one cycle later. Every core reads
+the limit of the slot's stream in the P4 cycle of an iteration's last layer.
 
 ``o_core_wait`` is registered in the dispatcher. It is set while the
 stream's head register holds a frame, the stream's ROB flag is set, no load

@@ -354,8 +354,7 @@ def t_gov_stall(tb, frames=None):
         tb.cmd("GMARK")
         tb.cmd("HOLD 1")
         tb.idle(stall - 10)
-        tb.read(GOV_STS, sum(8 << 8 * s for s in streams(tb)),
-                sum(0xF << 8 * s for s in streams(tb)))
+        tb.read(GOV_STS, *gov_sts(tb, 8))
         tb.cmd(f"PRINT lbuf_occ_end_of_{stall}_stall {LBUF_OCC:x}")
         tb.cmd(f"PRINT rob_occ_end_of_{stall}_stall {ROB_OCC:x}")
         if stall == 600:
